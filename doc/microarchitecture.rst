@@ -1,0 +1,501 @@
+.. ============================================================================
+.. microarchitecture.rst : units, stages and internal interfaces
+.. ============================================================================
+
+=============================
+Tambaqui-MD Microarchitecture
+=============================
+
+1 Design
+========
+
+Three MBs are in flight. Stage 1 ingests MB n+1, stage 2 decides MB n and
+stage 3 sends MB n-1. Table 1 lists the units. Every module carries the
+prefix ``tq_``, every signal leaving a unit carries the unit's prefix (for
+example ``pre_``, ``cost_``), and a pipeline register of a datapath carries
+the suffix ``_pN`` of its stage. Shared widths and encodings live in
+``rtl/include/tq_defs.vh``.
+
+Table 1. Units.
+
+============= ============== ===== =========================================
+Unit          Module         Stage Function
+============= ============== ===== =========================================
+Register file tq_regs        all   APB4 slave, banks, commit, generations,
+                                   flags, performance counters
+              tq_regs_dq     1-3   descriptor queue
+              tq_regs_ws     1, 2  per-MB working-set fetch and store
+Pre-analysis  tq_pre         1     source and candidate ingest, pairing,
+                                   source buffer, stage-1 slot ring
+Neighbors     tq_nbr         1, 2  line stores, left context, corner,
+                                   availability
+Intra pred    tq_ipred       2     luma and chroma predictors
+TQR loop      tq_tqr         2     transform, quantizer, reconstruction,
+                                   DC paths, prediction store
+Cost          tq_cost        2     luma sequencer, I16 and I4 decisions, MB
+                                   decision, write-back, stage-2 handoff
+              tq_cost_rate   2     coefficient bits of one block
+              tq_cost_ssd    2     SSD of one block
+              tq_cost_token  2     token-bit lookup
+Inter path    tq_inter       2     chroma sequencer on the second tq_tqr,
+                                   inter candidates
+Pool          tq_pool        2, 3  level and reconstruction buffers
+Output        tq_out         3     record and pixel packets
+Top           tq_top         all   ports, reset synchronizer, wiring
+Wrappers      tq_ram_sp      -     one-port RAM wrapper
+              tq_rst_sync    -     reset synchronizer
+============= ============== ===== =========================================
+
+2 Stage 1
+=========
+
+2.1 Slot ring
+-------------
+
+Stage 1 and stage 2 share two slots. A slot holds one MB's source pixels
+(tq_pre), its candidates (tq_pre), its working set (tq_regs_ws) and its top
+context (tq_nbr). tq_pre owns the ring. A descriptor is accepted only when a
+slot is free and the descriptor queue has room. A slot becomes full when the
+source packet, the candidate group, the working-set fetch and the top fetch
+are all done. Stage 2 holds the slot until it hands the MB to stage 3.
+
+Table 2 lists the ring signals.
+
+Table 2. Slot ring.
+
+====================== ===== ===== ========================================
+Signal                 From  Width Meaning
+====================== ===== ===== ========================================
+pre_s1_start           pre   1     pulse: a resolved MB starts filling a
+                                   slot
+pre_s1_slot            pre   1     slot being filled
+pre_s1_qid             pre   2     descriptor-queue entry
+pre_s1_mbx, pre_s1_mby pre   8, 8  position
+pre_s1_slice           pre   1     slice start (1 at (0,0))
+pre_s1_width           pre   9     picture width in MBs
+pre_s1_height          pre   8     picture height in MBs
+regs_ws_done           regs  2     per slot: working set complete
+nbr_fetch_done         nbr   2     per slot: top context complete
+pre_s2_valid           pre   1     slot pre_s2_slot holds a complete MB
+pre_s2_slot            pre   1     stage-2 slot
+pre_s2_qid             pre   2     its queue entry
+pre_s2_ncand           pre   3     bound candidates (0 to 4)
+pre_s2_flags           pre   7     record flags (interface Table 6)
+pre_s2_cand_hdr        pre   4x114 per candidate {mvs[111:0], shape[1:0]}
+cost_s2_release        cost  1     pulse: stage 2 frees its slot
+====================== ===== ===== ========================================
+
+``regs_ws_done[s]`` and ``nbr_fetch_done[s]`` clear on ``pre_s1_start`` for
+slot ``s`` and set when the fetch completes.
+
+2.2 Descriptor resolution
+-------------------------
+
+tq_pre presents each descriptor to tq_regs in the cycle it is accepted. One
+cycle later tq_regs answers. A dropped MB takes no queue entry.
+
+Table 3. Descriptor resolution.
+
+==================== ===== ===== ============================================
+Signal               From  Width Meaning
+==================== ===== ===== ============================================
+regs_dq_ready        regs  1     the queue can take an entry
+pre_desc_valid       pre   1     descriptor accepted this cycle
+pre_desc_stream      pre   3
+pre_desc_tag         pre   4
+pre_desc_mbx         pre   8
+pre_desc_mby         pre   8
+pre_desc_slice       pre   1
+pre_desc_qpd         pre   7     signed
+regs_rsp_valid       regs  1     answer, one cycle after pre_desc_valid
+regs_rsp_drop        regs  1     stream disabled or without a bank
+regs_rsp_qid         regs  2
+regs_rsp_width       regs  9
+regs_rsp_height      regs  8
+regs_rsp_ptype       regs  1     0 I, 1 P
+pre_dq_drop          pre   1     pulse: MB with entry pre_dq_qid dropped
+pre_dq_qid           pre   2
+out_dq_retire        out   1     pulse: MB with entry out_dq_qid sent
+out_dq_qid           out   2
+==================== ===== ===== ============================================
+
+tq_regs keeps per stream the latest started picture tag
+(``regs_last_tag``, 8x4 bits) and whether any picture started
+(``regs_tag_valid``, 8 bits) for the pairing rule of the candidate stream.
+
+2.4 Source and candidate buffers
+--------------------------------
+
+The source buffer holds two slots of 24 blocks (16 luma, 8 chroma) in
+flops. The candidate buffers hold two slots of 96 beats in one-port RAMs.
+Stage 2 reads them through the ports of Table 3a, for the slot
+``pre_s2_slot``. Source reads are combinational. A candidate read returns
+its beat one cycle later.
+
+Table 3a. Buffer read ports.
+
+==================== ===== ===== ============================================
+Signal               From  Width Meaning
+==================== ===== ===== ============================================
+cost_src_blk         cost  4     luma block, raster
+pre_src_l            pre   128   that block, raster pixels
+inter_src_blk        inter 5     0-15 luma raster, 16-19 Cb, 20-23 Cr
+pre_src_x            pre   128
+inter_cand_rd        inter 1     read request
+inter_cand_idx       inter 2     candidate
+inter_cand_beat      inter 5     beat 0-23 of its prediction
+pre_cand_data        pre   128   one cycle later
+==================== ===== ===== ============================================
+
+2.3 Working set
+---------------
+
+On ``pre_s1_start`` tq_regs_ws reads the MB's queue entry and fetches its
+working set from the table RAM into the slot's half. It snapshots the bank
+scalars too, so stage 2 never reads a bank. Table 4 lists its stage-2
+outputs, which show the half selected by ``pre_s2_slot``.
+
+Table 4. Working set.
+
+=================== ========= ==============================================
+Signal              Width     Content
+=================== ========= ==============================================
+ws_qp_y             6         MB luma QP
+ws_qp_cb, ws_qp_cr  6, 6      chroma QPs after the map
+ws_mf               6x16x16   list l, position i at [(16l+i)16 +: 16], at
+                              the QP of the list's component
+ws_ls               6x16x16   level scales, same order
+ws_lambda           16
+ws_token            340x8     entry e at [8e +: 8]
+ws_level            80x8
+ws_last             80x8
+ws_round_intra      8
+ws_round_inter      8
+ws_modebits0..2     3x32      the bank's MODEBITS registers
+ws_thr0..2          3x32      the bank's THR registers
+ws_policy           1
+ws_ptype            1
+ws_width, ws_height 9, 8
+ws_stream           3
+ws_tag              4
+ws_mbx, ws_mby      8, 8
+ws_slice            1
+ws_gen              8
+ws_qid              2
+=================== ========= ==============================================
+
+The fetch reads the chroma QP map first, then the dequantizer bases, the
+scaling lists (forming ``LS`` as they arrive), the multipliers, lambda and
+the three rate tables. APB accesses to the table RAM go first.
+
+3 Neighbor context
+==================
+
+tq_nbr keeps the top-row luma, top-row chroma and column-info stores, one
+slot per MB column, in one-port RAMs. Column info holds, for the four bottom
+4x4 blocks of an MB, the I4 modes, luma total_coeff and MVs, the total_coeff
+of the two bottom chroma blocks of each component, and the MB kind.
+
+MB n at column x reads slots x and x+1 of the row above in stage 1. Its
+top-left sample and top-left column info come from the corner register. When
+MB n-1 writes back to slot x-1 at the end of stage 2, tq_nbr first reads the
+old slot and keeps its last luma and chroma samples and its bottom-right
+column info in the corner register, then writes. Because stage 2 starts MB n
+only after MB n-1's write-back is done, MB n always sees the right corner,
+at every picture width and whether or not MB n had arrived.
+
+Table 5 lists the stage-2 context. It is stable from ``cost_mb_start`` until
+the next ``cost_mb_start``. Arrays of 4x4 blocks are in raster order.
+
+Table 5. Stage-2 context.
+
+====================== ======= =============================================
+Signal                 Width   Content
+====================== ======= =============================================
+nbr_avail              4       {C, D, B, A}
+nbr_top_y              128     row above, 16 samples
+nbr_topright_y         32      row above, samples 16 to 19
+nbr_topleft_y          8
+nbr_left_y             128     column to the left, y order
+nbr_top_cb, nbr_top_cr 64, 64
+nbr_left_cb            64
+nbr_left_cr            64
+nbr_topleft_cb         8
+nbr_topleft_cr         8
+nbr_top_kind           2       TQ_NK_* of MB B
+nbr_left_kind          2       of MB A
+nbr_topright_kind      2       of MB C
+nbr_topleft_kind       2       of MB D
+nbr_top_i4mode         4x4     bottom blocks of B (x = 0..3)
+nbr_left_i4mode        4x4     right blocks of A (y = 0..3)
+nbr_top_nz             4x5     bottom blocks of B
+nbr_left_nz            4x5     right blocks of A
+nbr_top_nz_cb/cr       2x5     bottom chroma blocks of B
+nbr_left_nz_cb/cr      2x5     right chroma blocks of A
+nbr_top_mv             4x28    bottom blocks of B, {mvy, mvx}
+nbr_left_mv            4x28    right blocks of A
+nbr_topright_mv        28      bottom-left block of C
+nbr_topleft_mv         28      bottom-right block of D
+====================== ======= =============================================
+
+Table 6 lists the write-back, which tq_cost sends once per decided MB.
+
+Table 6. Write-back.
+
+====================== ======= =============================================
+Signal                 Width   Content
+====================== ======= =============================================
+cost_wb_valid          1       pulse
+nbr_wb_busy            1       write-back or corner save in progress
+cost_wb_bottom_y       128     row 15
+cost_wb_right_y        128     column 15, y order
+cost_wb_bottom_cb/cr   64, 64
+cost_wb_right_cb/cr    64, 64
+cost_wb_i4mode         16x4    raster
+cost_wb_nz             16x5    raster, AC only for I_16x16
+cost_wb_nz_cb/cr       4x5     raster
+cost_wb_mv             16x28   raster
+cost_wb_kind           2
+====================== ======= =============================================
+
+tq_cost issues ``cost_mb_start`` only while ``nbr_wb_busy`` is low.
+
+4 Stage 2
+=========
+
+4.1 Jobs
+--------
+
+tq_cost instantiates the intra tq_tqr and tq_inter the second one. tq_cost
+drives the intra tq_tqr and the luma port of tq_ipred. tq_inter
+drives the second tq_tqr and the chroma port of tq_ipred. I16 runs first and
+then the I4 chain. Chroma runs first on the second tq_tqr and then the inter
+candidates. The MB decision waits for both.
+
+4.2 Predictor
+-------------
+
+Table 7 lists the predictor ports. The prediction appears one cycle after
+the request. Modes whose samples are unavailable produce a don't-care block
+and are never requested by the sequencers.
+
+Table 7. Predictor ports.
+
+==================== ===== ====== ===========================================
+Signal               From  Width  Meaning
+==================== ===== ====== ===========================================
+cost_mb_start        cost  1      pulse: new MB, context valid
+ipred_ready          ipred 1      plane parameters ready after MB start
+cost_ipl_valid       cost  1      luma request
+cost_ipl_i16         cost  1      1 I16, 0 I4
+cost_ipl_mode        cost  4
+cost_ipl_blk         cost  4      luma4x4BlkIdx
+ipred_l_pred         ipred 128    4x4 block, raster, one cycle later
+cost_ip_commit       cost  1      I4 winner of block cost_ip_commit_blk
+cost_ip_commit_blk   cost  4
+cost_ip_commit_rec   cost  128
+inter_ipc_valid      inter 1      chroma request
+inter_ipc_mode       inter 2
+inter_ipc_blk        inter 3      0-3 Cb raster, 4-7 Cr raster
+ipred_c_pred         ipred 128    one cycle later
+==================== ===== ====== ===========================================
+
+A commit in cycle t is seen by a request in cycle t+1.
+
+4.3 TQR loop
+------------
+
+tq_tqr takes one 4x4 block a cycle. Table 8 lists its ports. ``in_tag`` is
+carried unchanged to every output. Two-pass jobs (I16 luma, chroma, inter
+chroma) send each block twice: pass 1 with the prediction, pass 2 with the
+source only. Pass 1 stores the prediction in the slot's prediction store and
+the DC coefficient in the slot's DC collector. When a collector is full
+(16 luma or 4 chroma blocks) its DC path quantizes, dequantizes and
+inverse-transforms the DCs and pulses ``dc_valid``. Pass 2 of a block may be
+sent from the cycle after that pulse. It injects the dequantized DC at
+position 0 and produces the reconstruction. A slot's store and collector are
+free again after the last pass-2 block of the slot has been sent.
+
+Table 8. TQR ports.
+
+================ ===== ======= ================================================
+Signal           Dir   Width   Meaning
+================ ===== ======= ================================================
+in_valid         in    1
+in_tag           in    16      opaque
+in_pass2         in    1
+in_dcmode        in    2       0 none, 1 luma DC, 2 chroma DC
+in_slot          in    1       store and collector
+in_blk           in    4       luma raster 0-15; chroma 0-3 Cb, 4-7 Cr raster
+in_pred          in    128     pass 1 and single pass
+in_src           in    128
+in_mf            in    256     16 x 16 bits, raster position
+in_ls            in    256     16 x 16 bits
+in_qp            in    6
+in_round         in    8       R
+lev_valid        out   1       levels of a block, TQR_LEV_LAT after input
+lev_tag          out   16
+lev_pass2        out   1
+lev              out   256     16 x 16 bits signed, raster; position 0 is 0
+                               for DC modes
+rec_valid        out   1       single pass and pass 2, TQR_REC_LAT after input
+rec_tag          out   16
+rec              out   128
+rec_src          out   128     the block's source, aligned
+dc_valid         out   1       pulse: a DC path finished
+dc_slot          out   1
+dc_comp          out   1       0 luma or Cb, 1 Cr
+dc_tag           out   16      tag of the collector's last pass-1 block
+dc_lev           out   256     luma 16 levels raster by block; chroma 4 in
+                               [63:0]
+================ ===== ======= ================================================
+
+``TQR_LEV_LAT`` is 5 and ``TQR_REC_LAT`` is 10. With the one-cycle
+predictor, the squared-error and sum stages, the rate lookup beside them, the
+lambda-rate product, J and the compare, the I4 loop latency from request to
+winner is 16 cycles.
+
+4.4 Cost units
+--------------
+
+``tq_cost_ssd`` sums the squared errors of one block in two stages.
+``tq_cost_rate`` finds ``tc``, ``last`` and the context-free part of the rate
+(last-position bits plus level bits) of one block, and adds the token bits
+when the context class is given with the block. ``tq_cost_token`` is the
+combinational token lookup used at the end of two-pass and inter jobs, when
+the neighbors' counts are known.
+
+4.5 Pool
+--------
+
+tq_pool holds 8 luma buffers (levels of 16 blocks, 16 DC levels, 256
+pixels) and 8 chroma buffers (levels of 8 blocks, 8 DC levels, 128 pixels),
+all in flops. Buffers move by number. Each has its own arrays, written in
+stage 2 and read in stage 3.
+
+Table 9. Pool ports.
+
+======================== ===== ====== ========================================
+Signal                   From  Width  Meaning
+======================== ===== ====== ========================================
+pool_la_valid/pool_la_id pool  1, 3   free luma buffer for tq_cost (lowest)
+cost_la_take             cost  1      takes it
+pool_lb_valid/pool_lb_id pool  1, 3   free luma buffer for tq_inter (highest)
+inter_lb_take            inter 1
+pool_cb_valid/pool_cb_id pool  1, 3   free chroma buffer for tq_inter
+inter_cb_take            inter 1
+cost_lfree               cost  8      mask of luma buffers freed
+inter_lfree              inter 8
+inter_cfree              inter 8
+out_lfree                out   8
+out_cfree                out   8
+cost_pw_lev_en/buf/blk   cost  1,3,4  luma levels (raster block)
+cost_pw_lev              cost  256
+cost_pw_rec_en/buf/blk   cost  1,3,4  luma reconstruction
+cost_pw_rec              cost  128
+cost_pw_dc_en/buf        cost  1, 3   luma DC levels
+cost_pw_dc               cost  256
+inter_pw_lev_en/chroma/  inter 1,1,3, levels into a luma (chroma 0) or
+buf/blk                        4      chroma buffer
+inter_pw_lev             inter 256
+inter_pw_rec_en/chroma/  inter 1,1,3,
+buf/blk                        4
+inter_pw_rec             inter 128
+inter_pw_dc_en/comp/buf  inter 1,1,3  chroma DC levels of one component
+inter_pw_dc              inter 64
+out_rd_lbuf, out_rd_lblk out   3, 4   luma level read (raster block)
+pool_rd_llev             pool  256
+out_rd_cbuf, out_rd_cblk out   3, 3   chroma level read
+pool_rd_clev             pool  256
+pool_rd_ldc              pool  256    DC levels of out_rd_lbuf
+pool_rd_cdc              pool  128    DC levels of out_rd_cbuf (Cb low)
+out_px_lbuf, out_px_row  out   3, 4   luma row read
+pool_px_lrow             pool  128
+out_px_cbuf, out_px_crow out   3, 3   chroma row pair: 0-3 Cb, 4-7 Cr
+pool_px_crow             pool  128
+cost_wb_lbuf/cbuf        cost  3, 3   winner buffers for write-back
+pool_wb_bottom_y etc.    pool         rows and columns of Table 6
+======================== ===== ====== ========================================
+
+A buffer is written by one owner at a time, so writes never collide.
+
+4.6 Chroma and inter results
+----------------------------
+
+Table 10 lists what tq_inter reports to tq_cost for the MB decision.
+
+Table 10. tq_inter results.
+
+====================== ======= ===============================================
+Signal                 Width   Content
+====================== ======= ===============================================
+inter_done             1       chroma and all candidates of the MB finished
+inter_c_cost           32      best chroma J
+inter_c_mode           2
+inter_c_buf            3       its chroma buffer
+inter_c_nz             8x5     AC total_coeff, Cb 0-3 then Cr 0-3
+inter_c_cbp            2
+inter_p_valid          1       an inter candidate was evaluated
+inter_p_cost           32      best candidate J (luma and chroma)
+inter_p_type           3       its mb_type
+inter_p_cidx           2       its candidate index
+inter_p_lbuf           3
+inter_p_cbuf           3
+inter_p_nz             16x5    luma total_coeff, raster
+inter_p_c_nz           8x5
+inter_p_cbp            6
+inter_p_mv             4x28    per partition
+inter_p_mvd            4x30
+cost_mb_pick           1       pulse: MB decided
+cost_mb_intra          1       the MB is intra
+====================== ======= ===============================================
+
+On ``cost_mb_pick`` tq_inter frees every buffer it owns except the winners
+handed to stage 3: the intra chroma buffer when the MB is intra, the inter
+luma and chroma buffers when it is inter.
+
+4.7 Handoff to stage 3
+----------------------
+
+tq_cost raises ``cost_h_valid`` with the fields of Table 11 and holds them
+until ``out_h_ready``. The handoff frees the slot (``cost_s2_release``).
+
+Table 11. Handoff.
+
+====================== ======= ===============================================
+Signal                 Width   Content
+====================== ======= ===============================================
+cost_h_valid           1
+out_h_ready            1
+cost_h_qid             2
+cost_h_hdr             128     record header beat (interface Table 5),
+                               instance_id included
+cost_h_modes           128     record beat 1
+cost_h_nz              128     record beat 2
+cost_h_mv              128     record beat 3
+cost_h_mvd             128     record beat 4
+cost_h_i16             1       luma DC beats carry levels
+cost_h_lbuf            3
+cost_h_cbuf            3
+====================== ======= ===============================================
+
+tq_out sends the record and the pixel packet on their own backpressure and
+then frees both buffers and retires the queue entry.
+
+4.8 Reset and performance
+-------------------------
+
+tq_top gates ``s_src_tready``, ``s_cand_tready`` and ``pready`` with the
+synchronized reset, so no port accepts a transfer while the engine is in
+reset. tq_cost pulses ``cost_perf_done`` when an MB's decision is complete,
+with ``cost_perf_cycles`` (16 bits, saturating) counting from
+``cost_mb_start`` to that cycle. tq_regs accumulates the PERF registers from
+them.
+
+5 Timing
+========
+
+Every path holds at most one 32-bit add or one 16x16 multiply. The quantizer
+multiply, the squared errors and the lambda-rate product each have a stage
+of their own. Arrays over 4,096 bits sit in ``tq_ram_sp``, which maps them to
+macros in synthesis.
