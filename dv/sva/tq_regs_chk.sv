@@ -1,0 +1,142 @@
+// =============================================================================
+// tq_regs_chk.sv : assertions bound to the register file
+// =============================================================================
+
+module tq_regs_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       irq,
+    input logic       psel,
+    input logic       penable,
+    input logic       pwrite,
+    input logic       pready,
+    input logic       pslverr,
+    input logic       regs_dq_ready,
+    input logic       pre_desc_valid,
+    input logic       regs_rsp_valid,
+    input logic       pre_dq_drop,
+    input logic [1:0] pre_dq_qid,
+    input logic       out_dq_retire,
+    input logic [1:0] out_dq_qid,
+    input logic [3:0] dq_valid,
+    input logic       pre_s1_start,
+    input logic       pre_s1_slot,
+    input logic [1:0] regs_ws_done,
+    input logic [7:0] gen_q           [0:7],
+    input logic [7:0] start_vec,
+    input logic [7:0] pending_q,
+    input logic [7:0] active_valid_q,
+    input logic [8:0] err_q,
+    input logic [8:0] irq_en_q,
+    input logic       apb_table_write,
+    input logic       write_done,
+    input logic       hit_scalar,
+    input logic       hit_table,
+    input logic       regs_abort_valid
+);
+
+  localparam int MAX_WAIT = 3;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // APB protocol
+  // ---------------------------------------------------------------------------
+  logic access;
+  int   wait_count;
+
+  assign access = psel && penable;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_count <= 0;
+    end else if (access && !pready) begin
+      wait_count <= wait_count + 1;
+    end else begin
+      wait_count <= 0;
+    end
+  end
+
+  a_wait_bound :
+  assert property (access && !pready |-> wait_count < MAX_WAIT)
+  else $error("PREADY later than %0d wait states", MAX_WAIT);
+  a_ready_in_access :
+  assert property (pready |-> access);
+  a_error_with_ready :
+  assert property (pslverr |-> pready);
+  a_ready_one_cycle :
+  assert property (pready |=> !pready);
+  a_register_one_wait :
+  assert property (access && !pready && wait_count == 0 && !hit_table |=> pready);
+
+  // reset holds pready low, checked without the reset disable
+  a_ready_low_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !pready);
+  a_irq_low_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !irq);
+
+  // ---------------------------------------------------------------------------
+  // Writes
+  // ---------------------------------------------------------------------------
+  // A write reaches a bank only at the completion of an accepted transfer.
+  a_table_write_accepted :
+  assert property (apb_table_write |-> pready && pwrite && !pslverr);
+  a_scalar_write_accepted :
+  assert property (write_done && hit_scalar |-> pready && pwrite && !pslverr);
+  a_rejected_changes_nothing :
+  assert property (pready && pslverr && pwrite |-> !apb_table_write && !write_done);
+
+  // ---------------------------------------------------------------------------
+  // Descriptor queue
+  // ---------------------------------------------------------------------------
+  a_no_overflow :
+  assert property (pre_desc_valid |-> regs_dq_ready);
+  a_answer_next_cycle :
+  assert property (regs_rsp_valid == $past(pre_desc_valid));
+  a_drop_valid_entry :
+  assert property (pre_dq_drop |-> dq_valid[pre_dq_qid]);
+  a_retire_valid_entry :
+  assert property (out_dq_retire |-> dq_valid[out_dq_qid]);
+  a_no_double_release :
+  assert property (pre_dq_drop && out_dq_retire |-> pre_dq_qid != out_dq_qid);
+
+  // ---------------------------------------------------------------------------
+  // Commit and generation
+  // ---------------------------------------------------------------------------
+  for (genvar s = 0; s < 8; s++) begin : g_stream
+    logic [7:0] gen_before;
+    logic       took_commit;
+
+    always_ff @(posedge clk) begin
+      gen_before  <= gen_q[s];
+      took_commit <= start_vec[s] && pending_q[s];
+    end
+
+    a_gen_at_start :
+    assert property (##1 gen_q[s] != gen_before |-> took_commit && gen_q[s] == gen_before + 8'd1);
+    a_commit_taken :
+    assert property (start_vec[s] && pending_q[s] |=> !pending_q[s] && active_valid_q[s]);
+    a_active_stays :
+    assert property (active_valid_q[s] |=> active_valid_q[s]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Working set and flags
+  // ---------------------------------------------------------------------------
+  for (genvar h = 0; h < 2; h++) begin : g_slot
+    a_done_clears_on_start :
+    assert property ($fell(regs_ws_done[h]) |-> $past(pre_s1_start && pre_s1_slot == h));
+    a_start_clears_done :
+    assert property (pre_s1_start && pre_s1_slot == h |=> !regs_ws_done[h]);
+  end
+
+  a_irq_level :
+  assert property (irq == |(err_q & irq_en_q));
+  a_abort_pulse :
+  assert property (regs_abort_valid |=> !regs_abort_valid);
+
+endmodule
+
+bind tq_regs tq_regs_chk u_tq_regs_chk (.*);
