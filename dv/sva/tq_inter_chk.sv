@@ -1,0 +1,183 @@
+// =============================================================================
+// tq_inter_chk.sv : bound assertions for the inter path
+// =============================================================================
+
+module tq_inter_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        cost_mb_start,
+    input logic        cost_mb_pick,
+    input logic        cost_mb_intra,
+    input logic        ipred_ready,
+    input logic [ 2:0] pre_s2_ncand,
+    input logic [ 3:0] nbr_avail,
+    input logic        inter_ipc_valid,
+    input logic [ 1:0] inter_ipc_mode,
+    input logic [ 2:0] inter_ipc_blk,
+    input logic        inter_cand_rd,
+    input logic [ 1:0] inter_cand_idx,
+    input logic [ 4:0] inter_cand_beat,
+    input logic        pool_lb_valid,
+    input logic [ 2:0] pool_lb_id,
+    input logic        inter_lb_take,
+    input logic        pool_cb_valid,
+    input logic [ 2:0] pool_cb_id,
+    input logic        inter_cb_take,
+    input logic [ 7:0] inter_lfree,
+    input logic [ 7:0] inter_cfree,
+    input logic        inter_pw_lev_en,
+    input logic        inter_pw_lev_chroma,
+    input logic [ 2:0] inter_pw_lev_buf,
+    input logic        inter_pw_rec_en,
+    input logic        inter_pw_rec_chroma,
+    input logic [ 2:0] inter_pw_rec_buf,
+    input logic        inter_pw_dc_en,
+    input logic [ 2:0] inter_pw_dc_buf,
+    input logic        inter_done,
+    input logic [31:0] inter_c_cost,
+    input logic [ 1:0] inter_c_mode,
+    input logic [ 2:0] inter_c_buf,
+    input logic        inter_p_valid,
+    input logic [31:0] inter_p_cost,
+    input logic [ 2:0] inter_p_type,
+    input logic [ 1:0] inter_p_cidx,
+    input logic [ 2:0] inter_p_lbuf,
+    input logic [ 2:0] inter_p_cbuf
+);
+
+  // ---------------------------------------------------------------------------
+  // Chroma requests
+  // ---------------------------------------------------------------------------
+  // DC needs nothing, H the left MB, V the top MB, plane left, top and corner
+  logic [3:0] mode_avail;
+  assign mode_avail = {
+    nbr_avail[0] && nbr_avail[1] && nbr_avail[2], nbr_avail[1], nbr_avail[0], 1'b1
+  };
+
+  a_chroma_mode_avail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inter_ipc_valid |-> mode_avail[inter_ipc_mode])
+  else $error("chroma mode %0d requested but not available", inter_ipc_mode);
+
+  // plane parameters are ready before any chroma request of the MB
+  logic ready_seen;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ready_seen <= 1'b0;
+    else if (cost_mb_start) ready_seen <= 1'b0;
+    else if (ipred_ready) ready_seen <= 1'b1;
+  end
+
+  a_chroma_after_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) inter_ipc_valid |-> ready_seen)
+  else $error("chroma request before ipred_ready");
+
+  a_cand_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inter_cand_rd |-> inter_cand_beat < 5'd24 && {1'b0, inter_cand_idx} < pre_s2_ncand)
+  else $error("candidate read outside the bound candidates");
+
+  // ---------------------------------------------------------------------------
+  // Buffer ownership
+  // ---------------------------------------------------------------------------
+  logic [7:0] own_l;
+  logic [7:0] own_c;
+  logic       pick_q;
+  logic [7:0] keep_l;
+  logic [7:0] keep_c;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_l  <= '0;
+      own_c  <= '0;
+      pick_q <= 1'b0;
+      keep_l <= '0;
+      keep_c <= '0;
+    end else begin
+      pick_q <= cost_mb_pick;
+      if (cost_mb_pick) begin
+        keep_l <= cost_mb_intra ? 8'h00 : (8'h01 << inter_p_lbuf);
+        keep_c <= cost_mb_intra ? (8'h01 << inter_c_buf) : (8'h01 << inter_p_cbuf);
+      end
+      // winners pass to stage 3 one cycle after the pick, with the losers freed
+      if (pick_q) begin
+        own_l <= (own_l & ~inter_lfree & ~keep_l) | (inter_lb_take ? (8'h01 << pool_lb_id) : 8'h00);
+        own_c <= (own_c & ~inter_cfree & ~keep_c) | (inter_cb_take ? (8'h01 << pool_cb_id) : 8'h00);
+      end else begin
+        own_l <= (own_l & ~inter_lfree) | (inter_lb_take ? (8'h01 << pool_lb_id) : 8'h00);
+        own_c <= (own_c & ~inter_cfree) | (inter_cb_take ? (8'h01 << pool_cb_id) : 8'h00);
+      end
+    end
+  end
+
+  a_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (inter_lb_take |-> pool_lb_valid) and (inter_cb_take |-> pool_cb_valid))
+  else $error("buffer taken while the pool offers none");
+
+  a_take_new :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (inter_lb_take |-> !own_l[pool_lb_id]) and (inter_cb_take |-> !own_c[pool_cb_id]))
+  else $error("buffer taken twice");
+
+  a_free_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((inter_lfree & ~own_l) == 8'h00) && ((inter_cfree & ~own_c) == 8'h00))
+  else $error("freed a buffer that the inter path does not own");
+
+  a_write_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (inter_pw_lev_en |-> (inter_pw_lev_chroma ? own_c[inter_pw_lev_buf] : own_l[inter_pw_lev_buf]))
+      and (inter_pw_rec_en |->
+           (inter_pw_rec_chroma ? own_c[inter_pw_rec_buf] : own_l[inter_pw_rec_buf]))
+      and (inter_pw_dc_en |-> own_c[inter_pw_dc_buf]))
+  else $error("pool write to a buffer that the inter path does not own");
+
+  // after the pick, only the winners handed to stage 3 were still held
+  a_pick_frees_losers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_q |-> ((own_l & ~inter_lfree) == keep_l) && ((own_c & ~inter_cfree) == keep_c))
+  else $error("buffers left owned after the MB decision");
+
+  // ---------------------------------------------------------------------------
+  // Results
+  // ---------------------------------------------------------------------------
+  a_done_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inter_done && !cost_mb_pick && !cost_mb_start |=> inter_done)
+  else $error("inter_done fell before the MB decision");
+
+  a_results_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) inter_done && !cost_mb_start |=> $stable(
+      inter_c_cost
+  ) && $stable(
+      inter_c_mode
+  ) && $stable(
+      inter_c_buf
+  ) && $stable(
+      inter_p_valid
+  ) && $stable(
+      inter_p_cost
+  ) && $stable(
+      inter_p_type
+  ) && $stable(
+      inter_p_cidx
+  ))
+  else $error("results changed while inter_done");
+
+  a_no_cand_no_inter :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inter_done && pre_s2_ncand == 3'd0 |-> !inter_p_valid)
+  else $error("inter result without candidates");
+
+  a_type_range :
+  assert property (@(posedge clk) disable iff (!rst_n) inter_p_valid |-> inter_p_type <= 3'd3)
+  else $error("inter mb_type out of range");
+
+  c_plane :
+  cover property (@(posedge clk) disable iff (!rst_n) inter_ipc_valid && inter_ipc_mode == 2'd3);
+  c_inter_win :
+  cover property (@(posedge clk) disable iff (!rst_n) cost_mb_pick && !cost_mb_intra);
+
+endmodule
+
+bind tq_inter tq_inter_chk u_tq_inter_chk (.*);

@@ -1,0 +1,157 @@
+// =============================================================================
+// tq_out_chk.sv : bound assertions for the output formatter
+// =============================================================================
+
+module tq_out_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         cost_h_valid,
+    input logic         out_h_ready,
+    input logic [  1:0] cost_h_qid,
+    input logic [  2:0] cost_h_lbuf,
+    input logic [  2:0] cost_h_cbuf,
+    input logic [  7:0] out_lfree,
+    input logic [  7:0] out_cfree,
+    input logic         out_dq_retire,
+    input logic [  1:0] out_dq_qid,
+    input logic         m_rec_tvalid,
+    input logic         m_rec_tready,
+    input logic [127:0] m_rec_tdata,
+    input logic         m_rec_tlast,
+    input logic         m_pix_tvalid,
+    input logic         m_pix_tready,
+    input logic [127:0] m_pix_tdata,
+    input logic         m_pix_tlast
+);
+
+  localparam int REC_BEATS = 56;
+  localparam int PIX_BEATS = 25;
+
+  // ---------------------------------------------------------------------------
+  // AXI4-Stream master rules
+  // ---------------------------------------------------------------------------
+  a_rec_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rec_tvalid && !m_rec_tready |=> m_rec_tvalid && $stable(
+      m_rec_tdata
+  ) && $stable(
+      m_rec_tlast
+  ))
+  else $error("record beat changed or dropped while stalled");
+
+  a_pix_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_pix_tvalid && !m_pix_tready |=> m_pix_tvalid && $stable(
+      m_pix_tdata
+  ) && $stable(
+      m_pix_tlast
+  ))
+  else $error("pixel beat changed or dropped while stalled");
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !m_rec_tvalid && !m_pix_tvalid && !out_dq_retire)
+  else $error("output active in reset");
+
+  // ---------------------------------------------------------------------------
+  // Packet lengths
+  // ---------------------------------------------------------------------------
+  int rec_count;
+  int pix_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_count <= 0;
+      pix_count <= 0;
+    end else begin
+      if (m_rec_tvalid && m_rec_tready) rec_count <= m_rec_tlast ? 0 : rec_count + 1;
+      if (m_pix_tvalid && m_pix_tready) pix_count <= m_pix_tlast ? 0 : pix_count + 1;
+    end
+  end
+
+  a_rec_tlast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rec_tvalid |-> (m_rec_tlast == (rec_count == REC_BEATS - 1)))
+  else $error("record TLAST not on beat %0d (beat %0d)", REC_BEATS - 1, rec_count);
+
+  a_pix_tlast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_pix_tvalid |-> (m_pix_tlast == (pix_count == PIX_BEATS - 1)))
+  else $error("pixel TLAST not on beat %0d (beat %0d)", PIX_BEATS - 1, pix_count);
+
+  // ---------------------------------------------------------------------------
+  // Handoff, release and retire
+  // ---------------------------------------------------------------------------
+  logic       held;
+  logic       rec_done;
+  logic       pix_done;
+  logic [1:0] held_qid;
+  logic [2:0] held_lbuf;
+  logic [2:0] held_cbuf;
+
+  wire        take = cost_h_valid && out_h_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held      <= 1'b0;
+      rec_done  <= 1'b0;
+      pix_done  <= 1'b0;
+      held_qid  <= '0;
+      held_lbuf <= '0;
+      held_cbuf <= '0;
+    end else begin
+      if (take) begin
+        held      <= 1'b1;
+        rec_done  <= 1'b0;
+        pix_done  <= 1'b0;
+        held_qid  <= cost_h_qid;
+        held_lbuf <= cost_h_lbuf;
+        held_cbuf <= cost_h_cbuf;
+      end else begin
+        if (m_rec_tvalid && m_rec_tready && m_rec_tlast) rec_done <= 1'b1;
+        if (m_pix_tvalid && m_pix_tready && m_pix_tlast) pix_done <= 1'b1;
+        if (out_dq_retire) held <= 1'b0;
+      end
+    end
+  end
+
+  a_take_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> !held)
+  else $error("handoff accepted while an MB is still being sent");
+
+  a_retire_once :
+  assert property (@(posedge clk) disable iff (!rst_n) out_dq_retire |-> held && !take)
+  else $error("retire without a handoff");
+
+  a_retire_qid :
+  assert property (@(posedge clk) disable iff (!rst_n) out_dq_retire |-> out_dq_qid == held_qid)
+  else $error("retired queue entry %0d, handoff had %0d", out_dq_qid, held_qid);
+
+  a_free_after_both :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_lfree != 8'h00 || out_cfree != 8'h00) |-> held && rec_done && pix_done)
+  else $error("buffers freed before both packets were sent");
+
+  a_free_with_retire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_lfree != 8'h00 || out_cfree != 8'h00 || out_dq_retire) |->
+      out_dq_retire && out_lfree == (8'h01 << held_lbuf) && out_cfree == (8'h01 << held_cbuf))
+  else $error("release does not name the handed-off buffers");
+
+  // the MB's packets all end before it is retired
+  a_retire_after_both :
+  assert property (@(posedge clk) disable iff (!rst_n) out_dq_retire |-> rec_done && pix_done)
+  else $error("retire before both packets were sent");
+
+  // no beat outside an MB
+  a_beats_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (m_rec_tvalid || m_pix_tvalid) |-> held)
+  else $error("output beat with no MB handed off");
+
+  c_rec_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) m_rec_tvalid && !m_rec_tready);
+  c_pix_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) m_pix_tvalid && !m_pix_tready);
+
+endmodule
+
+bind tq_out tq_out_chk u_tq_out_chk (.*);

@@ -1,0 +1,456 @@
+// =============================================================================
+// tq_inter_fin.v : job rate, cost and best-alternative selection
+// =============================================================================
+
+module tq_inter_fin (
+    clk,
+    rst_n,
+    cost_mb_start,
+    cost_mb_pick,
+    cost_mb_intra,
+    jobs_idle,
+    job_ready,
+    job_inter,
+    job_idx,
+    job_shape,
+    job_lbuf,
+    job_cbuf,
+    job_tc,
+    job_rest,
+    job_dcr,
+    job_ssd,
+    job_dcnz,
+    job_mvd,
+    job_mvd_bits,
+    job_mv,
+    nbr_avail,
+    nbr_top_nz,
+    nbr_left_nz,
+    nbr_top_nz_cb,
+    nbr_top_nz_cr,
+    nbr_left_nz_cb,
+    nbr_left_nz_cr,
+    ws_token,
+    ws_lambda,
+    ws_modebits1,
+    ws_modebits2,
+    fin_ctx,
+    fin_release,
+    inter_lfree,
+    inter_cfree,
+    inter_done,
+    inter_c_cost,
+    inter_c_mode,
+    inter_c_buf,
+    inter_c_nz,
+    inter_c_cbp,
+    inter_p_valid,
+    inter_p_cost,
+    inter_p_type,
+    inter_p_cidx,
+    inter_p_lbuf,
+    inter_p_cbuf,
+    inter_p_nz,
+    inter_p_c_nz,
+    inter_p_cbp,
+    inter_p_mv,
+    inter_p_mvd
+);
+
+  `include "tq_defs.vh"
+
+  localparam integer BUF_W = 3;
+  localparam integer POOL_BUFS = 8;
+  localparam integer MVD_PAIR_W = 2 * TQ_MVD_W;
+  localparam integer MVD_BITS_W = 10;
+  localparam integer LUMA_BLKS = 16;
+  localparam integer CHROMA_BLKS = 8;
+  localparam integer ALL_BLKS = LUMA_BLKS + CHROMA_BLKS;
+  localparam integer NZ_ALL_W = ALL_BLKS * TQ_NZ_BITS;
+  localparam integer NZ_LUMA_W = LUMA_BLKS * TQ_NZ_BITS;
+  localparam integer NZ_CHROMA_W = CHROMA_BLKS * TQ_NZ_BITS;
+  localparam integer LR_W = TQ_LAMBDA_BITS + TQ_RATE_BITS - TQ_LR_SHIFT;
+
+  // steps: luma rows 0 to 3, then Cb and Cr
+  localparam [2:0] STEP_CB = 3'd4;
+  localparam [2:0] STEP_CR = 3'd5;
+
+  // states
+  localparam [2:0] FIN_IDLE = 3'd0;
+  localparam [2:0] FIN_INIT = 3'd1;
+  localparam [2:0] FIN_TOKEN = 3'd2;
+  localparam [2:0] FIN_MODE = 3'd3;
+  localparam [2:0] FIN_MUL = 3'd4;
+  localparam [2:0] FIN_SUM = 3'd5;
+  localparam [2:0] FIN_PICK = 3'd6;
+
+  input wire clk;
+  input wire rst_n;
+  input wire cost_mb_start;
+  input wire cost_mb_pick;
+  input wire cost_mb_intra;
+
+  // oldest job, shown for context fin_ctx
+  input wire jobs_idle;
+  input wire job_ready;
+  input wire job_inter;
+  input wire [1:0] job_idx;
+  input wire [1:0] job_shape;
+  input wire [BUF_W-1:0] job_lbuf;
+  input wire [BUF_W-1:0] job_cbuf;
+  input wire [NZ_ALL_W-1:0] job_tc;
+  input wire [TQ_RATE_BITS-1:0] job_rest;
+  input wire [TQ_RATE_BITS-1:0] job_dcr;
+  input wire [TQ_SSD_BITS-1:0] job_ssd;
+  input wire [1:0] job_dcnz;
+  input wire [TQ_MAX_CANDS*MVD_PAIR_W-1:0] job_mvd;
+  input wire [MVD_BITS_W-1:0] job_mvd_bits;
+  input wire [TQ_MAX_CANDS*TQ_MVP_W-1:0] job_mv;
+
+  // neighbor counts and tables
+  input wire [3:0] nbr_avail;
+  input wire [4*TQ_NZ_BITS-1:0] nbr_top_nz;
+  input wire [4*TQ_NZ_BITS-1:0] nbr_left_nz;
+  input wire [2*TQ_NZ_BITS-1:0] nbr_top_nz_cb;
+  input wire [2*TQ_NZ_BITS-1:0] nbr_top_nz_cr;
+  input wire [2*TQ_NZ_BITS-1:0] nbr_left_nz_cb;
+  input wire [2*TQ_NZ_BITS-1:0] nbr_left_nz_cr;
+  input wire [TQ_TOKEN_ENTRIES*8-1:0] ws_token;
+  input wire [TQ_LAMBDA_BITS-1:0] ws_lambda;
+  input wire [31:0] ws_modebits1;
+  input wire [31:0] ws_modebits2;
+
+  // job hand-back and frees
+  output reg fin_ctx;
+  output wire fin_release;
+  output reg [POOL_BUFS-1:0] inter_lfree;
+  output reg [POOL_BUFS-1:0] inter_cfree;
+
+  // results
+  output reg inter_done;
+  output reg [TQ_COST_BITS-1:0] inter_c_cost;
+  output reg [1:0] inter_c_mode;
+  output reg [BUF_W-1:0] inter_c_buf;
+  output reg [NZ_CHROMA_W-1:0] inter_c_nz;
+  output reg [1:0] inter_c_cbp;
+  output reg inter_p_valid;
+  output reg [TQ_COST_BITS-1:0] inter_p_cost;
+  output reg [TQ_MBTYPE_W-1:0] inter_p_type;
+  output reg [1:0] inter_p_cidx;
+  output reg [BUF_W-1:0] inter_p_lbuf;
+  output reg [BUF_W-1:0] inter_p_cbuf;
+  output reg [NZ_LUMA_W-1:0] inter_p_nz;
+  output reg [NZ_CHROMA_W-1:0] inter_p_c_nz;
+  output reg [5:0] inter_p_cbp;
+  output reg [TQ_MAX_CANDS*TQ_MVP_W-1:0] inter_p_mv;
+  output reg [TQ_MAX_CANDS*MVD_PAIR_W-1:0] inter_p_mvd;
+
+  function [TQ_RATE_BITS-1:0] sat_add;
+    input [TQ_RATE_BITS-1:0] a;
+    input [TQ_RATE_BITS-1:0] b;
+    reg [TQ_RATE_BITS:0] s;
+    begin
+      s = {1'b0, a} + {1'b0, b};
+      sat_add = s[TQ_RATE_BITS] ? {TQ_RATE_BITS{1'b1}} : s[TQ_RATE_BITS-1:0];
+    end
+  endfunction
+
+  // context class from the left and top counts
+  function [1:0] ctx_class;
+    input av_a;
+    input [TQ_NZ_BITS-1:0] na;
+    input av_b;
+    input [TQ_NZ_BITS-1:0] nb;
+    reg [TQ_NZ_BITS:0] nc;
+    begin
+      if (av_a && av_b) begin
+        nc = ({1'b0, na} + {1'b0, nb} + 1'b1) >> 1;
+      end else if (av_a) begin
+        nc = {1'b0, na};
+      end else if (av_b) begin
+        nc = {1'b0, nb};
+      end else begin
+        nc = {(TQ_NZ_BITS + 1) {1'b0}};
+      end
+      if (nc < 6'd2) ctx_class = 2'd0;
+      else if (nc < 6'd4) ctx_class = 2'd1;
+      else if (nc < 6'd8) ctx_class = 2'd2;
+      else ctx_class = 2'd3;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Token bits by context, mode bits, lambda-rate, J
+  // ---------------------------------------------------------------------------
+  reg [2:0] fin_st;
+  reg [TQ_RATE_BITS-1:0] fin_rate_p2;
+  wire [TQ_LAMBDA_BITS+TQ_RATE_BITS-1:0] lr_full = ws_lambda * fin_rate_p2;
+
+  assign fin_release = (fin_st == FIN_PICK);
+
+  reg [2:0] fin_step;
+  reg [LR_W-1:0] fin_lr_p2;
+  reg [TQ_COST_BITS-1:0] fin_j_p2;
+
+  wire [NZ_ALL_W-1:0] ftc = job_tc;
+  wire [32*TQ_NZ_BITS-1:0] ftc_pad = {{((32 - ALL_BLKS) * TQ_NZ_BITS) {1'b0}}, ftc};
+
+  // product bits below the shift and the index padding are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = ^{lr_full[TQ_LR_SHIFT-1:0], ftc_pad[32*TQ_NZ_BITS-1:NZ_ALL_W]};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire fin_inter = job_inter;
+  wire [1:0] fin_idx = job_idx;
+  wire [1:0] fin_shape = job_shape;
+
+  // four blocks of the step: left and top counts, availability
+  reg [TQ_NZ_BITS-1:0] step_tc[0:3];
+  reg [1:0] step_ctx[0:3];
+  reg [TQ_CAT_W-1:0] step_cat;
+  integer b;
+
+  always @(*) begin : step_ctx_comb
+    reg [TQ_NZ_BITS-1:0] na;
+    reg [TQ_NZ_BITS-1:0] nb;
+    reg av_a;
+    reg av_b;
+    reg [4:0] idx;
+    reg [4:0] idx_a;
+    reg [4:0] idx_b;
+    reg cr;
+    step_cat = fin_step[2] ? TQ_CAT_CHROMA_AC : TQ_CAT_LUMA_4X4;
+    cr = fin_step[0];
+    for (b = 0; b < 4; b = b + 1) begin
+      if (!fin_step[2]) begin
+        // luma row fin_step, column b
+        idx   = {1'b0, fin_step[1:0], b[1:0]};
+        idx_a = idx - 5'd1;
+        idx_b = idx - 5'd4;
+        if (b != 0) begin
+          av_a = 1'b1;
+          na   = ftc_pad[TQ_NZ_BITS*idx_a+:TQ_NZ_BITS];
+        end else begin
+          av_a = nbr_avail[TQ_AV_LEFT];
+          na   = nbr_left_nz[TQ_NZ_BITS*fin_step[1:0]+:TQ_NZ_BITS];
+        end
+        if (fin_step[1:0] != 2'd0) begin
+          av_b = 1'b1;
+          nb   = ftc_pad[TQ_NZ_BITS*idx_b+:TQ_NZ_BITS];
+        end else begin
+          av_b = nbr_avail[TQ_AV_TOP];
+          nb   = nbr_top_nz[TQ_NZ_BITS*b+:TQ_NZ_BITS];
+        end
+      end else begin
+        // chroma block b of component cr
+        idx   = {2'b10, cr, b[1:0]};
+        idx_a = idx - 5'd1;
+        idx_b = idx - 5'd2;
+        if (b[0]) begin
+          av_a = 1'b1;
+          na   = ftc_pad[TQ_NZ_BITS*idx_a+:TQ_NZ_BITS];
+        end else begin
+          av_a = nbr_avail[TQ_AV_LEFT];
+          na   = cr ? nbr_left_nz_cr[TQ_NZ_BITS*b[1]+:TQ_NZ_BITS] :
+              nbr_left_nz_cb[TQ_NZ_BITS*b[1]+:TQ_NZ_BITS];
+        end
+        if (b[1]) begin
+          av_b = 1'b1;
+          nb   = ftc_pad[TQ_NZ_BITS*idx_b+:TQ_NZ_BITS];
+        end else begin
+          av_b = nbr_avail[TQ_AV_TOP];
+          nb   = cr ? nbr_top_nz_cr[TQ_NZ_BITS*b[0]+:TQ_NZ_BITS] :
+              nbr_top_nz_cb[TQ_NZ_BITS*b[0]+:TQ_NZ_BITS];
+        end
+      end
+      step_tc[b]  = ftc_pad[TQ_NZ_BITS*idx+:TQ_NZ_BITS];
+      step_ctx[b] = ctx_class(av_a, na, av_b, nb);
+    end
+  end
+
+  wire [7:0] step_bits[0:3];
+  genvar gi;
+  generate
+    for (gi = 0; gi < 4; gi = gi + 1) begin : g_token
+      tq_cost_token u_token (
+          .in_cat    (step_cat),
+          .in_ctx    (step_ctx[gi]),
+          .in_tc     (step_tc[gi]),
+          .ws_token  (ws_token),
+          .token_bits(step_bits[gi])
+      );
+    end
+  endgenerate
+
+  wire [9:0] step_sum = ({2'b00, step_bits[0]} + {2'b00, step_bits[1]}) +
+      ({2'b00, step_bits[2]} + {2'b00, step_bits[3]});
+  wire [7:0] mode_bits = fin_inter ? ws_modebits2[8*fin_shape+:8] : ws_modebits1[8*fin_idx+:8];
+
+  // token sums are registered and added one cycle later
+  reg [9:0] tok_sum_p2;
+  reg tok_v_p2;
+  wire [TQ_RATE_BITS-1:0] tok_add = tok_v_p2 ? {{(TQ_RATE_BITS - 10) {1'b0}}, tok_sum_p2} :
+      {TQ_RATE_BITS{1'b0}};
+  wire [TQ_RATE_BITS-1:0] mvd_rate = fin_inter ?
+      {{(TQ_RATE_BITS - MVD_BITS_W) {1'b0}}, job_mvd_bits} : {TQ_RATE_BITS{1'b0}};
+  wire [TQ_RATE_BITS-1:0] rate_add = tok_add + ((fin_st == FIN_MODE) ?
+      (mvd_rate + {{(TQ_RATE_BITS - 8) {1'b0}}, mode_bits}) : {TQ_RATE_BITS{1'b0}});
+  wire [TQ_COST_BITS:0] j_sum = {{(TQ_COST_BITS + 1 - TQ_SSD_BITS) {1'b0}}, job_ssd} +
+      {{(TQ_COST_BITS + 1 - LR_W) {1'b0}}, fin_lr_p2};
+
+  // job results
+  wire [NZ_CHROMA_W-1:0] fin_c_nz = ftc[NZ_ALL_W-1:NZ_LUMA_W];
+  wire fin_c_ac = |fin_c_nz;
+  wire [1:0] fin_c_cbp = fin_c_ac ? 2'd2 : (|job_dcnz) ? 2'd1 : 2'd0;
+  reg [3:0] fin_l_cbp;
+  integer q;
+
+  always @(*) begin
+    for (q = 0; q < 4; q = q + 1) begin
+      fin_l_cbp[q] = (ftc[TQ_NZ_BITS*(8*q[1]+2*q[0])+:TQ_NZ_BITS] != 5'd0) ||
+          (ftc[TQ_NZ_BITS*(8*q[1]+2*q[0]+1)+:TQ_NZ_BITS] != 5'd0) ||
+          (ftc[TQ_NZ_BITS*(8*q[1]+2*q[0]+4)+:TQ_NZ_BITS] != 5'd0) ||
+          (ftc[TQ_NZ_BITS*(8*q[1]+2*q[0]+5)+:TQ_NZ_BITS] != 5'd0);
+    end
+  end
+
+  reg c_best_v;
+
+  wire c_better = !c_best_v || (fin_j_p2 < inter_c_cost);
+  wire p_better = !inter_p_valid || (fin_j_p2 < inter_p_cost) ||
+      ((fin_j_p2 == inter_p_cost) && ({1'b0, fin_shape} < inter_p_type));
+  reg [POOL_BUFS-1:0] lfree_next;
+  reg [POOL_BUFS-1:0] cfree_next;
+
+  always @(*) begin
+    lfree_next = {POOL_BUFS{1'b0}};
+    cfree_next = {POOL_BUFS{1'b0}};
+    if (fin_st == FIN_PICK) begin
+      if (!fin_inter) begin
+        if (c_better) begin
+          if (c_best_v) cfree_next[inter_c_buf] = 1'b1;
+        end else begin
+          cfree_next[job_cbuf] = 1'b1;
+        end
+      end else if (p_better) begin
+        if (inter_p_valid) begin
+          lfree_next[inter_p_lbuf] = 1'b1;
+          cfree_next[inter_p_cbuf] = 1'b1;
+        end
+      end else begin
+        lfree_next[job_lbuf] = 1'b1;
+        cfree_next[job_cbuf] = 1'b1;
+      end
+    end
+    // losers at the MB decision
+    if (cost_mb_pick) begin
+      if (cost_mb_intra) begin
+        if (inter_p_valid) begin
+          lfree_next[inter_p_lbuf] = 1'b1;
+          cfree_next[inter_p_cbuf] = 1'b1;
+        end
+      end else if (c_best_v) begin
+        cfree_next[inter_c_buf] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fin_st        <= FIN_IDLE;
+      fin_step      <= 3'd0;
+      tok_v_p2      <= 1'b0;
+      fin_ctx       <= 1'b0;
+      inter_lfree   <= {POOL_BUFS{1'b0}};
+      inter_cfree   <= {POOL_BUFS{1'b0}};
+      inter_done    <= 1'b0;
+      c_best_v      <= 1'b0;
+      inter_p_valid <= 1'b0;
+    end else begin
+      inter_lfree <= lfree_next;
+      inter_cfree <= cfree_next;
+
+      tok_v_p2 <= (fin_st == FIN_TOKEN);
+
+      case (fin_st)
+        FIN_IDLE: begin
+          if (job_ready) begin
+            fin_st <= FIN_INIT;
+          end
+        end
+        FIN_INIT: begin
+          fin_st   <= FIN_TOKEN;
+          fin_step <= fin_inter ? 3'd0 : STEP_CB;
+        end
+        FIN_TOKEN: begin
+          fin_step <= fin_step + 1'b1;
+          if (fin_step == STEP_CR) begin
+            fin_st <= FIN_MODE;
+          end
+        end
+        FIN_MODE: fin_st <= FIN_MUL;
+        FIN_MUL:  fin_st <= FIN_SUM;
+        FIN_SUM:  fin_st <= FIN_PICK;
+        default: begin
+          fin_st  <= FIN_IDLE;
+          fin_ctx <= ~fin_ctx;
+          if (!fin_inter) begin
+            if (c_better) c_best_v <= 1'b1;
+          end else if (p_better) begin
+            inter_p_valid <= 1'b1;
+          end
+        end
+      endcase
+
+      if (cost_mb_start) begin
+        fin_ctx       <= 1'b0;
+        c_best_v      <= 1'b0;
+        inter_p_valid <= 1'b0;
+      end
+
+      // every job of the MB finished
+      if (cost_mb_start || cost_mb_pick) begin
+        inter_done <= 1'b0;
+      end else if (jobs_idle && (fin_st == FIN_IDLE)) begin
+        inter_done <= 1'b1;
+      end
+    end
+  end
+
+  // rate, lambda-rate and J
+  always @(posedge clk) begin
+    case (fin_st)
+      FIN_INIT: fin_rate_p2 <= sat_add(job_rest, job_dcr);
+      FIN_TOKEN, FIN_MODE: fin_rate_p2 <= sat_add(fin_rate_p2, rate_add);
+      default: ;
+    endcase
+    tok_sum_p2 <= step_sum;
+    fin_lr_p2  <= lr_full[TQ_LAMBDA_BITS+TQ_RATE_BITS-1:TQ_LR_SHIFT];
+    fin_j_p2   <= j_sum[TQ_COST_BITS] ? {TQ_COST_BITS{1'b1}} : j_sum[TQ_COST_BITS-1:0];
+  end
+
+  // best chroma mode and best candidate
+  always @(posedge clk) begin
+    if (fin_st == FIN_PICK) begin
+      if (!fin_inter && c_better) begin
+        inter_c_cost <= fin_j_p2;
+        inter_c_mode <= fin_idx;
+        inter_c_buf  <= job_cbuf;
+        inter_c_nz   <= fin_c_nz;
+        inter_c_cbp  <= fin_c_cbp;
+      end
+      if (fin_inter && p_better) begin
+        inter_p_cost <= fin_j_p2;
+        inter_p_type <= {1'b0, fin_shape};
+        inter_p_cidx <= fin_idx;
+        inter_p_lbuf <= job_lbuf;
+        inter_p_cbuf <= job_cbuf;
+        inter_p_nz   <= ftc[NZ_LUMA_W-1:0];
+        inter_p_c_nz <= fin_c_nz;
+        inter_p_cbp  <= {fin_c_cbp, fin_l_cbp};
+        inter_p_mv   <= job_mv;
+        inter_p_mvd  <= job_mvd;
+      end
+    end
+  end
+
+endmodule

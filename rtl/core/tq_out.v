@@ -1,0 +1,345 @@
+// =============================================================================
+// tq_out.v : record and pixel packet formatter
+// =============================================================================
+
+module tq_out (
+    clk,
+    rst_n,
+    cost_h_valid,
+    out_h_ready,
+    cost_h_qid,
+    cost_h_hdr,
+    cost_h_modes,
+    cost_h_nz,
+    cost_h_mv,
+    cost_h_mvd,
+    cost_h_i16,
+    cost_h_lbuf,
+    cost_h_cbuf,
+    out_rd_lbuf,
+    out_rd_lblk,
+    pool_rd_llev,
+    out_rd_cbuf,
+    out_rd_cblk,
+    pool_rd_clev,
+    pool_rd_ldc,
+    pool_rd_cdc,
+    out_px_lbuf,
+    out_px_row,
+    pool_px_lrow,
+    out_px_cbuf,
+    out_px_crow,
+    pool_px_crow,
+    out_lfree,
+    out_cfree,
+    out_dq_retire,
+    out_dq_qid,
+    m_rec_tvalid,
+    m_rec_tready,
+    m_rec_tdata,
+    m_rec_tlast,
+    m_pix_tvalid,
+    m_pix_tready,
+    m_pix_tdata,
+    m_pix_tlast
+);
+
+  `include "tq_defs.vh"
+
+  localparam integer BUF_W = 3;
+  localparam integer POOL_BUFS = 8;
+  localparam integer QID_W = 2;
+  localparam integer BEAT_W = 6;
+  localparam integer HDR_ID_W = 36;  // kind to generation
+
+  // record beats
+  localparam [BEAT_W-1:0] RB_HDR = 6'd0;
+  localparam [BEAT_W-1:0] RB_MODES = 6'd1;
+  localparam [BEAT_W-1:0] RB_NZ = 6'd2;
+  localparam [BEAT_W-1:0] RB_MV = 6'd3;
+  localparam [BEAT_W-1:0] RB_MVD = 6'd4;
+  localparam [BEAT_W-1:0] RB_LDC0 = 6'd5;
+  localparam [BEAT_W-1:0] RB_LUMA0 = 6'd7;
+  localparam [BEAT_W-1:0] RB_CDC = 6'd39;
+  localparam [BEAT_W-1:0] RB_CHROMA0 = 6'd40;
+  localparam [BEAT_W-1:0] RB_LAST = TQ_REC_BEATS[BEAT_W-1:0] - 1'b1;
+
+  // pixel beats
+  localparam [BEAT_W-1:0] PB_LUMA0 = 6'd1;
+  localparam [BEAT_W-1:0] PB_CHROMA0 = 6'd17;
+  localparam [BEAT_W-1:0] PB_LAST = TQ_PIX_BEATS[BEAT_W-1:0] - 1'b1;
+
+  input wire clk;
+  input wire rst_n;
+
+  // handoff
+  input wire cost_h_valid;
+  output wire out_h_ready;
+  input wire [QID_W-1:0] cost_h_qid;
+  input wire [TQ_REC_W-1:0] cost_h_hdr;
+  input wire [TQ_REC_W-1:0] cost_h_modes;
+  input wire [TQ_REC_W-1:0] cost_h_nz;
+  input wire [TQ_REC_W-1:0] cost_h_mv;
+  input wire [TQ_REC_W-1:0] cost_h_mvd;
+  input wire cost_h_i16;
+  input wire [BUF_W-1:0] cost_h_lbuf;
+  input wire [BUF_W-1:0] cost_h_cbuf;
+
+  // pool reads
+  output wire [BUF_W-1:0] out_rd_lbuf;
+  output reg [3:0] out_rd_lblk;
+  input wire [TQ_BLKLEV_W-1:0] pool_rd_llev;
+  output wire [BUF_W-1:0] out_rd_cbuf;
+  output wire [2:0] out_rd_cblk;
+  input wire [TQ_BLKLEV_W-1:0] pool_rd_clev;
+  input wire [TQ_BLKLEV_W-1:0] pool_rd_ldc;
+  input wire [TQ_BLK_W-1:0] pool_rd_cdc;
+  output wire [BUF_W-1:0] out_px_lbuf;
+  output wire [3:0] out_px_row;
+  input wire [TQ_PIX_W-1:0] pool_px_lrow;
+  output wire [BUF_W-1:0] out_px_cbuf;
+  output wire [2:0] out_px_crow;
+  input wire [TQ_PIX_W-1:0] pool_px_crow;
+
+  // release
+  output reg [POOL_BUFS-1:0] out_lfree;
+  output reg [POOL_BUFS-1:0] out_cfree;
+  output reg out_dq_retire;
+  output reg [QID_W-1:0] out_dq_qid;
+
+  // streams
+  output reg m_rec_tvalid;
+  input wire m_rec_tready;
+  output reg [TQ_REC_W-1:0] m_rec_tdata;
+  output reg m_rec_tlast;
+  output reg m_pix_tvalid;
+  input wire m_pix_tready;
+  output reg [TQ_PIX_W-1:0] m_pix_tdata;
+  output reg m_pix_tlast;
+
+  // ---------------------------------------------------------------------------
+  // Zigzag scan of a 4x4 block
+  // ---------------------------------------------------------------------------
+  function [TQ_BLKLEV_W-1:0] zigzag;
+    input [TQ_BLKLEV_W-1:0] raster;
+    reg [63:0] order;
+    integer s;
+    begin
+      // raster position of each scan position, scan 0 in the low nibble
+      order = 64'hFEB7_ADC9_6325_8410;
+      for (s = 0; s < 16; s = s + 1) begin
+        zigzag[TQ_LEV_BITS*s+:TQ_LEV_BITS] = raster[TQ_LEV_BITS*order[4*s+:4]+:TQ_LEV_BITS];
+      end
+    end
+  endfunction
+
+  // raster block of luma4x4BlkIdx
+  function [3:0] blk_raster;
+    input [3:0] idx;
+    begin
+      blk_raster = {idx[3], idx[1], idx[2], idx[0]};
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Handoff and release
+  // ---------------------------------------------------------------------------
+  reg                 busy;
+  reg                 rec_act;
+  reg                 pix_act;
+  reg                 rec_sent;
+  reg                 pix_sent;
+  reg  [   QID_W-1:0] qid;
+  reg  [   BUF_W-1:0] lbuf;
+  reg  [   BUF_W-1:0] cbuf;
+  reg                 i16;
+  reg  [TQ_REC_W-1:0] hdr;
+  reg  [TQ_REC_W-1:0] modes;
+  reg  [TQ_REC_W-1:0] nz;
+  reg  [TQ_REC_W-1:0] mv;
+  reg  [TQ_REC_W-1:0] mvd;
+  reg  [  BEAT_W-1:0] rec_beat;
+  reg  [  BEAT_W-1:0] pix_beat;
+
+  wire                take = cost_h_valid && !busy;
+  wire                rec_load = rec_act && (!m_rec_tvalid || m_rec_tready);
+  wire                pix_load = pix_act && (!m_pix_tvalid || m_pix_tready);
+  wire                rec_end = m_rec_tvalid && m_rec_tready && m_rec_tlast;
+  wire                pix_end = m_pix_tvalid && m_pix_tready && m_pix_tlast;
+  wire                both_sent = (rec_sent || rec_end) && (pix_sent || pix_end);
+
+  assign out_h_ready = !busy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy          <= 1'b0;
+      rec_act       <= 1'b0;
+      pix_act       <= 1'b0;
+      rec_sent      <= 1'b0;
+      pix_sent      <= 1'b0;
+      rec_beat      <= {BEAT_W{1'b0}};
+      pix_beat      <= {BEAT_W{1'b0}};
+      qid           <= {QID_W{1'b0}};
+      lbuf          <= {BUF_W{1'b0}};
+      cbuf          <= {BUF_W{1'b0}};
+      i16           <= 1'b0;
+      out_lfree     <= {POOL_BUFS{1'b0}};
+      out_cfree     <= {POOL_BUFS{1'b0}};
+      out_dq_retire <= 1'b0;
+      out_dq_qid    <= {QID_W{1'b0}};
+    end else begin
+      out_lfree     <= {POOL_BUFS{1'b0}};
+      out_cfree     <= {POOL_BUFS{1'b0}};
+      out_dq_retire <= 1'b0;
+
+      if (take) begin
+        busy     <= 1'b1;
+        rec_act  <= 1'b1;
+        pix_act  <= 1'b1;
+        rec_sent <= 1'b0;
+        pix_sent <= 1'b0;
+        rec_beat <= {BEAT_W{1'b0}};
+        pix_beat <= {BEAT_W{1'b0}};
+        qid      <= cost_h_qid;
+        lbuf     <= cost_h_lbuf;
+        cbuf     <= cost_h_cbuf;
+        i16      <= cost_h_i16;
+      end else begin
+        if (rec_load) begin
+          rec_beat <= rec_beat + 1'b1;
+          if (rec_beat == RB_LAST) rec_act <= 1'b0;
+        end
+        if (pix_load) begin
+          pix_beat <= pix_beat + 1'b1;
+          if (pix_beat == PB_LAST) pix_act <= 1'b0;
+        end
+        if (rec_end) rec_sent <= 1'b1;
+        if (pix_end) pix_sent <= 1'b1;
+
+        // both packets out: free the buffers and retire the entry, then
+        // accept the next handoff
+        if (out_dq_retire) begin
+          busy <= 1'b0;
+        end else if (busy && both_sent) begin
+          out_lfree[lbuf] <= 1'b1;
+          out_cfree[cbuf] <= 1'b1;
+          out_dq_retire   <= 1'b1;
+          out_dq_qid      <= qid;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
+      hdr   <= cost_h_hdr;
+      modes <= cost_h_modes;
+      nz    <= cost_h_nz;
+      mv    <= cost_h_mv;
+      mvd   <= cost_h_mvd;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Record beats
+  // ---------------------------------------------------------------------------
+  wire [4:0] luma_beat = rec_beat[4:0] - RB_LUMA0[4:0];
+  wire [3:0] chroma_beat = rec_beat[3:0] - RB_CHROMA0[3:0];
+  wire ldc_half = (rec_beat != RB_LDC0);
+
+  assign out_rd_lbuf = lbuf;
+  assign out_rd_cbuf = cbuf;
+  assign out_rd_cblk = chroma_beat[3:1];
+
+  always @(*) begin
+    out_rd_lblk = blk_raster(luma_beat[4:1]);
+  end
+
+  wire [TQ_BLKLEV_W-1:0] luma_scan = zigzag(pool_rd_llev);
+  wire [TQ_BLKLEV_W-1:0] chroma_scan = zigzag(pool_rd_clev);
+  wire [TQ_BLKLEV_W-1:0] ldc_scan = zigzag(pool_rd_ldc);
+  reg  [   TQ_REC_W-1:0] rec_data;
+
+  always @(*) begin
+    if (rec_beat == RB_HDR) begin
+      rec_data = hdr;
+    end else if (rec_beat == RB_MODES) begin
+      rec_data = modes;
+    end else if (rec_beat == RB_NZ) begin
+      rec_data = nz;
+    end else if (rec_beat == RB_MV) begin
+      rec_data = mv;
+    end else if (rec_beat == RB_MVD) begin
+      rec_data = mvd;
+    end else if (rec_beat < RB_LUMA0) begin
+      rec_data = i16 ? ldc_scan[TQ_REC_W*ldc_half+:TQ_REC_W] : {TQ_REC_W{1'b0}};
+    end else if (rec_beat < RB_CDC) begin
+      rec_data = luma_scan[TQ_REC_W*luma_beat[0]+:TQ_REC_W];
+    end else if (rec_beat == RB_CDC) begin
+      rec_data = pool_rd_cdc;
+    end else begin
+      rec_data = chroma_scan[TQ_REC_W*chroma_beat[0]+:TQ_REC_W];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_rec_tvalid <= 1'b0;
+      m_rec_tlast  <= 1'b0;
+    end else if (rec_load) begin
+      m_rec_tvalid <= 1'b1;
+      m_rec_tlast  <= (rec_beat == RB_LAST);
+    end else if (m_rec_tready) begin
+      m_rec_tvalid <= 1'b0;
+      m_rec_tlast  <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rec_load) begin
+      m_rec_tdata <= rec_data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pixel beats
+  // ---------------------------------------------------------------------------
+  wire [3:0] prow_luma = pix_beat[3:0] - PB_LUMA0[3:0];
+  wire [2:0] prow_chroma = pix_beat[2:0] - PB_CHROMA0[2:0];
+  reg [TQ_PIX_W-1:0] pix_data;
+
+  assign out_px_lbuf = lbuf;
+  assign out_px_cbuf = cbuf;
+  assign out_px_row  = prow_luma;
+  assign out_px_crow = prow_chroma;
+
+  always @(*) begin
+    if (pix_beat == {BEAT_W{1'b0}}) begin
+      pix_data = {{(TQ_PIX_W - HDR_ID_W) {1'b0}}, hdr[HDR_ID_W-1:0]};
+    end else if (pix_beat < PB_CHROMA0) begin
+      pix_data = pool_px_lrow;
+    end else begin
+      pix_data = pool_px_crow;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_pix_tvalid <= 1'b0;
+      m_pix_tlast  <= 1'b0;
+    end else if (pix_load) begin
+      m_pix_tvalid <= 1'b1;
+      m_pix_tlast  <= (pix_beat == PB_LAST);
+    end else if (m_pix_tready) begin
+      m_pix_tvalid <= 1'b0;
+      m_pix_tlast  <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pix_load) begin
+      m_pix_tdata <= pix_data;
+    end
+  end
+
+endmodule
