@@ -1,0 +1,827 @@
+// =============================================================================
+// tq_cost.v : stage-2 luma sequencer, decisions and handoff
+// =============================================================================
+
+module tq_cost (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire [   2:0] instance_id,
+    // slot ring
+    input  wire          pre_s2_valid,
+    input  wire [   1:0] pre_s2_qid,
+    input  wire [   2:0] pre_s2_ncand,
+    input  wire [   6:0] pre_s2_flags,
+    output reg           cost_s2_release,
+    output wire [   3:0] cost_src_blk,
+    input  wire [ 127:0] pre_src_l,
+    // working set
+    input  wire [   5:0] ws_qp_y,
+    input  wire [1535:0] ws_mf,
+    input  wire [1535:0] ws_ls,
+    input  wire [  15:0] ws_lambda,
+    input  wire [2719:0] ws_token,
+    input  wire [ 639:0] ws_level,
+    input  wire [ 639:0] ws_last,
+    input  wire [   7:0] ws_round_intra,
+    input  wire [  31:0] ws_modebits0,
+    input  wire          ws_ptype,
+    input  wire [   2:0] ws_stream,
+    input  wire [   3:0] ws_tag,
+    input  wire [   7:0] ws_mbx,
+    input  wire [   7:0] ws_mby,
+    input  wire          ws_slice,
+    input  wire [   7:0] ws_gen,
+    // neighbor context
+    input  wire [   3:0] nbr_avail,
+    input  wire [   1:0] nbr_top_kind,
+    input  wire [   1:0] nbr_left_kind,
+    input  wire [  15:0] nbr_top_i4mode,
+    input  wire [  15:0] nbr_left_i4mode,
+    input  wire [  19:0] nbr_top_nz,
+    input  wire [  19:0] nbr_left_nz,
+    input  wire          nbr_wb_busy,
+    // write-back
+    output reg           cost_wb_valid,
+    output wire [ 127:0] cost_wb_bottom_y,
+    output wire [ 127:0] cost_wb_right_y,
+    output wire [  63:0] cost_wb_bottom_cb,
+    output wire [  63:0] cost_wb_bottom_cr,
+    output wire [  63:0] cost_wb_right_cb,
+    output wire [  63:0] cost_wb_right_cr,
+    output wire [  63:0] cost_wb_i4mode,
+    output wire [  79:0] cost_wb_nz,
+    output wire [  19:0] cost_wb_nz_cb,
+    output wire [  19:0] cost_wb_nz_cr,
+    output wire [ 447:0] cost_wb_mv,
+    output wire [   1:0] cost_wb_kind,
+    // predictor
+    output reg           cost_mb_start,
+    input  wire          ipred_ready,
+    output wire          cost_ipl_valid,
+    output wire          cost_ipl_i16,
+    output wire [   3:0] cost_ipl_mode,
+    output wire [   3:0] cost_ipl_blk,
+    input  wire [ 127:0] ipred_l_pred,
+    output wire          cost_ip_commit,
+    output wire [   3:0] cost_ip_commit_blk,
+    output wire [ 127:0] cost_ip_commit_rec,
+    // chroma and inter results
+    input  wire          inter_done,
+    input  wire [  31:0] inter_c_cost,
+    input  wire [   1:0] inter_c_mode,
+    input  wire [   2:0] inter_c_buf,
+    input  wire [  39:0] inter_c_nz,
+    input  wire [   1:0] inter_c_cbp,
+    input  wire          inter_p_valid,
+    input  wire [  31:0] inter_p_cost,
+    input  wire [   2:0] inter_p_type,
+    input  wire [   1:0] inter_p_cidx,
+    input  wire [   2:0] inter_p_lbuf,
+    input  wire [   2:0] inter_p_cbuf,
+    input  wire [  79:0] inter_p_nz,
+    input  wire [  39:0] inter_p_c_nz,
+    input  wire [   5:0] inter_p_cbp,
+    input  wire [ 111:0] inter_p_mv,
+    input  wire [ 119:0] inter_p_mvd,
+    output reg           cost_mb_pick,
+    output wire          cost_mb_intra,
+    // pool
+    input  wire          pool_la_valid,
+    input  wire [   2:0] pool_la_id,
+    output wire          cost_la_take,
+    output wire [   7:0] cost_lfree,
+    output wire          cost_pw_lev_en,
+    output wire [   2:0] cost_pw_lev_buf,
+    output wire [   3:0] cost_pw_lev_blk,
+    output wire [ 255:0] cost_pw_lev,
+    output wire          cost_pw_rec_en,
+    output wire [   2:0] cost_pw_rec_buf,
+    output wire [   3:0] cost_pw_rec_blk,
+    output wire [ 127:0] cost_pw_rec,
+    output wire          cost_pw_dc_en,
+    output wire [   2:0] cost_pw_dc_buf,
+    output wire [ 255:0] cost_pw_dc,
+    output wire [   2:0] cost_wb_lbuf,
+    output wire [   2:0] cost_wb_cbuf,
+    input  wire [ 127:0] pool_wb_bottom_y,
+    input  wire [ 127:0] pool_wb_right_y,
+    input  wire [  63:0] pool_wb_bottom_cb,
+    input  wire [  63:0] pool_wb_bottom_cr,
+    input  wire [  63:0] pool_wb_right_cb,
+    input  wire [  63:0] pool_wb_right_cr,
+    // handoff
+    output reg           cost_h_valid,
+    input  wire          out_h_ready,
+    output wire [   1:0] cost_h_qid,
+    output wire [ 127:0] cost_h_hdr,
+    output wire [ 127:0] cost_h_modes,
+    output wire [ 127:0] cost_h_nz,
+    output wire [ 127:0] cost_h_mv,
+    output wire [ 127:0] cost_h_mvd,
+    output wire          cost_h_i16,
+    output wire [   2:0] cost_h_lbuf,
+    output wire [   2:0] cost_h_cbuf,
+    // performance
+    output reg           cost_perf_done,
+    output reg  [  15:0] cost_perf_cycles
+);
+
+  `include "tq_defs.vh"
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  localparam integer I16_MODES = 4;
+  localparam integer TAG_W = 16;
+  localparam integer NZ_W = TQ_NZ_BITS;
+  localparam integer RATE_W = TQ_RATE_BITS;
+  localparam integer COST_W = TQ_COST_BITS;
+  localparam integer SSD_W = TQ_SSD_BITS;
+  localparam integer LR_FULL_W = TQ_LAMBDA_BITS + TQ_RATE_BITS;
+  localparam integer MBI16_LSB = 24;
+  localparam integer MBI4_LSB = 16;
+
+  // Tag carried through the TQR, rate and SSD units, from bit 0: mode (4),
+  // block (4), I16, slot, last mode of an I4 block, luma DC block
+  localparam integer TAG_BLK_LSB = 4;
+  localparam integer TAG_I16 = 8;
+  localparam integer TAG_SLOT = 9;
+
+  // TQR job encodings
+  localparam [1:0] DCMODE_NONE = 2'd0;
+  localparam [1:0] DCMODE_LUMA = 2'd1;
+
+  // MB states
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_START = 4'd1;
+  localparam [3:0] ST_READY = 4'd2;
+  localparam [3:0] ST_LUMA = 4'd3;
+  localparam [3:0] ST_WAIT = 4'd4;
+  localparam [3:0] ST_ADD = 4'd5;
+  localparam [3:0] ST_INTRA = 4'd6;
+  localparam [3:0] ST_CHOOSE = 4'd7;
+  localparam [3:0] ST_PICK = 4'd8;
+  localparam [3:0] ST_WB = 4'd9;
+  localparam [3:0] ST_HAND = 4'd10;
+  localparam [3:0] ST_RELEASE = 4'd11;
+  localparam [3:0] ST_GAP = 4'd12;
+
+  // ===========================================================================
+  // Functions
+  // ===========================================================================
+  // Raster index of a luma4x4BlkIdx
+  function automatic [3:0] blk_raster;
+    input [3:0] idx;
+    begin
+      blk_raster = {idx[3], idx[1], idx[2], idx[0]};
+    end
+  endfunction
+
+  // The map swaps bits 1 and 2, so it is its own inverse
+  function automatic [3:0] raster_blk;
+    input [3:0] raster;
+    begin
+      raster_blk = {raster[3], raster[1], raster[2], raster[0]};
+    end
+  endfunction
+
+  // ===========================================================================
+  // MB control
+  // ===========================================================================
+  reg  [3:0] mb_state;
+  reg        luma_go;
+  wire       i16_done;
+  wire       i4_done;
+  reg        inter_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mb_state        <= ST_IDLE;
+      cost_mb_start   <= 1'b0;
+      luma_go         <= 1'b0;
+      cost_s2_release <= 1'b0;
+      cost_wb_valid   <= 1'b0;
+      cost_h_valid    <= 1'b0;
+      cost_mb_pick    <= 1'b0;
+      cost_perf_done  <= 1'b0;
+      inter_seen      <= 1'b0;
+    end else begin
+      cost_mb_start   <= 1'b0;
+      luma_go         <= 1'b0;
+      cost_s2_release <= 1'b0;
+      cost_wb_valid   <= 1'b0;
+      cost_mb_pick    <= 1'b0;
+      cost_perf_done  <= 1'b0;
+      if (mb_state != ST_IDLE && mb_state != ST_START && inter_done) begin
+        inter_seen <= 1'b1;
+      end
+      case (mb_state)
+        ST_IDLE: begin
+          if (pre_s2_valid && !nbr_wb_busy) begin
+            cost_mb_start <= 1'b1;
+            inter_seen    <= 1'b0;
+            mb_state      <= ST_START;
+          end
+        end
+        ST_START:   mb_state <= ST_READY;
+        ST_READY: begin
+          if (ipred_ready) begin
+            luma_go  <= 1'b1;
+            mb_state <= ST_LUMA;
+          end
+        end
+        ST_LUMA: begin
+          if (i16_done && i4_done) mb_state <= ST_WAIT;
+        end
+        ST_WAIT: begin
+          if (inter_seen || inter_done) mb_state <= ST_ADD;
+        end
+        ST_ADD:     mb_state <= ST_INTRA;
+        ST_INTRA:   mb_state <= ST_CHOOSE;
+        ST_CHOOSE: begin
+          cost_mb_pick   <= 1'b1;
+          cost_perf_done <= 1'b1;
+          mb_state       <= ST_PICK;
+        end
+        ST_PICK: begin
+          cost_wb_valid <= 1'b1;
+          mb_state      <= ST_WB;
+        end
+        ST_WB: begin
+          cost_h_valid <= 1'b1;
+          mb_state     <= ST_HAND;
+        end
+        ST_HAND: begin
+          if (out_h_ready) begin
+            cost_h_valid    <= 1'b0;
+            cost_s2_release <= 1'b1;
+            mb_state        <= ST_RELEASE;
+          end
+        end
+        // The slot ring sees the release at this edge, so pre_s2_valid is
+        // looked at again only one cycle later.
+        ST_RELEASE: mb_state <= ST_GAP;
+        default:    mb_state <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // Stage-2 cycle count
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cost_perf_cycles <= 16'd0;
+    end else if (cost_mb_start) begin
+      cost_perf_cycles <= 16'd1;
+    end else if (mb_state != ST_IDLE && mb_state != ST_PICK && mb_state != ST_WB &&
+                 mb_state != ST_HAND && mb_state != ST_RELEASE && mb_state != ST_GAP &&
+                 cost_perf_cycles != 16'hFFFF) begin
+      cost_perf_cycles <= cost_perf_cycles + 16'd1;
+    end
+  end
+
+  // ===========================================================================
+  // Per-MB setup
+  // ===========================================================================
+  wire                    avail_a = nbr_avail[TQ_AV_LEFT];
+  wire                    avail_b = nbr_avail[TQ_AV_TOP];
+  wire                    avail_d = nbr_avail[TQ_AV_TOPLEFT];
+
+  reg     [          7:0] i16_list;
+  reg     [          2:0] i16_count;
+  wire    [          1:0] dc_ctx;
+  reg     [   COST_W-1:0] lr_mb_i4;
+  wire                    mb_setup = (mb_state == ST_START);
+  reg     [   RATE_W-1:0] mb_i16_bits;
+
+  wire    [          3:0] i16_avail = {avail_a && avail_b && avail_d, 1'b1, avail_a, avail_b};
+  wire    [LR_FULL_W-1:0] lr_mb_full = ws_lambda * {8'd0, ws_modebits0[MBI4_LSB+:8]};
+
+  reg     [          7:0] list_next;
+  reg     [          2:0] list_fill;
+  integer                 m;
+
+  // Available I16 modes, packed in ascending order
+  always @(*) begin
+    list_next = {4{TQ_I16_DC}};
+    list_fill = 3'd0;
+    for (m = 0; m < I16_MODES; m = m + 1) begin
+      if (i16_avail[m]) begin
+        list_next[2*list_fill[1:0]+:2] = m[1:0];
+        list_fill = list_fill + 3'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mb_state == ST_START) begin
+      i16_list <= list_next;
+      i16_count <= list_fill;
+      lr_mb_i4 <= {
+        {(COST_W - LR_FULL_W + TQ_LR_SHIFT) {1'b0}}, lr_mb_full[LR_FULL_W-1:TQ_LR_SHIFT]
+      };
+      mb_i16_bits <= {8'd0, ws_modebits0[MBI16_LSB+:8]};
+    end
+  end
+
+  // ===========================================================================
+  // Issue stage (predictor request) and TQR input stage
+  // ===========================================================================
+  reg       iss_valid;
+  reg       iss_i16;
+  reg       iss_pass2;
+  reg       iss_slot;
+  reg       iss_last;
+  reg [3:0] iss_mode;
+  reg [3:0] iss_raster;
+
+  reg       tq_valid;
+  reg       tq_i16;
+  reg       tq_pass2;
+  reg       tq_slot;
+  reg       tq_last;
+  reg [3:0] tq_mode;
+  reg [3:0] tq_raster;
+
+  assign cost_ipl_valid = iss_valid && !iss_pass2;
+  assign cost_ipl_i16   = iss_i16;
+  assign cost_ipl_mode  = iss_mode;
+  assign cost_ipl_blk   = raster_blk(iss_raster);
+  assign cost_src_blk   = tq_raster;
+
+  wire [TAG_W-1:0] tq_tag = {4'd0, 1'b0, tq_last, tq_slot, tq_i16, tq_raster, tq_mode};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tq_valid <= 1'b0;
+    end else begin
+      tq_valid <= iss_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    tq_i16    <= iss_i16;
+    tq_pass2  <= iss_pass2;
+    tq_slot   <= iss_slot;
+    tq_last   <= iss_last;
+    tq_mode   <= iss_mode;
+    tq_raster <= iss_raster;
+  end
+
+  // ===========================================================================
+  // Intra TQR, rate and SSD units
+  // ===========================================================================
+  wire             lev_valid;
+  wire [TAG_W-1:0] lev_tag;
+  wire             lev_pass2;
+  wire [    255:0] lev;
+  wire             rec_valid;
+  wire [TAG_W-1:0] rec_tag;
+  wire [    127:0] rec;
+  wire [    127:0] rec_src;
+  wire             dc_valid;
+  wire             dc_slot;
+  wire             dc_comp;
+  wire [TAG_W-1:0] dc_tag;
+  wire [    255:0] dc_lev;
+
+  tq_tqr u_tqr (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (tq_valid),
+      .in_tag   (tq_tag),
+      .in_pass2 (tq_pass2),
+      .in_dcmode(tq_i16 ? DCMODE_LUMA : DCMODE_NONE),
+      .in_slot  (tq_slot),
+      .in_blk   (tq_raster),
+      .in_pred  (ipred_l_pred),
+      .in_src   (pre_src_l),
+      .in_mf    (ws_mf[255:0]),
+      .in_ls    (ws_ls[255:0]),
+      .in_qp    (ws_qp_y),
+      .in_round (ws_round_intra),
+      .lev_valid(lev_valid),
+      .lev_tag  (lev_tag),
+      .lev_pass2(lev_pass2),
+      .lev      (lev),
+      .rec_valid(rec_valid),
+      .rec_tag  (rec_tag),
+      .rec      (rec),
+      .rec_src  (rec_src),
+      .dc_valid (dc_valid),
+      .dc_slot  (dc_slot),
+      .dc_comp  (dc_comp),
+      .dc_tag   (dc_tag),
+      .dc_lev   (dc_lev)
+  );
+
+  // Levels into the rate unit: I16 pass 1 and I4 blocks first, then a held
+  // luma DC block when the level stream leaves a gap
+  wire lev_i16 = lev_valid && lev_tag[TAG_I16];
+  wire lev_i16_p1 = lev_i16 && !lev_pass2;
+  wire lev_i4 = lev_valid && !lev_tag[TAG_I16];
+
+  reg [1:0] dc_pending;
+  reg [255:0] dc_hold[0:1];
+  wire [1:0] blk_ctx;
+
+  wire dc_feed = !lev_i16_p1 && !lev_i4 && (|dc_pending);
+  wire dc_feed_slot = !dc_pending[0];
+
+  wire rate_in_valid = lev_i16_p1 || lev_i4 || dc_feed;
+  wire [TAG_W-1:0] rate_in_tag = dc_feed ? {4'd0, 1'b1, 1'b0, dc_feed_slot, 1'b1, 8'd0} : lev_tag;
+  wire [2:0] rate_in_cat = dc_feed ? TQ_CAT_LUMA_DC : lev_i4 ? TQ_CAT_LUMA_4X4 : TQ_CAT_LUMA_AC;
+  wire [255:0] rate_in_lev = dc_feed ? dc_hold[dc_feed_slot] : lev;
+
+  wire rate_valid;
+  wire [TAG_W-1:0] rate_tag;
+  wire [NZ_W-1:0] rate_tc;
+  wire [3:0] rate_last;
+  wire [RATE_W-1:0] rate_rest;
+  wire [RATE_W-1:0] rate_bits;
+
+  tq_cost_rate u_rate (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (rate_in_valid),
+      .in_tag      (rate_in_tag),
+      .in_cat      (rate_in_cat),
+      .in_lev      (rate_in_lev),
+      .in_ctx_valid(dc_feed || lev_i4),
+      .in_ctx      (dc_feed ? dc_ctx : blk_ctx),
+      .ws_token    (ws_token),
+      .ws_level    (ws_level),
+      .ws_last     (ws_last),
+      .rate_valid  (rate_valid),
+      .rate_tag    (rate_tag),
+      .rate_tc     (rate_tc),
+      .rate_last   (rate_last),
+      .rate_rest   (rate_rest),
+      .rate_bits   (rate_bits)
+  );
+
+  wire             ssd_valid;
+  wire [TAG_W-1:0] ssd_tag;
+  wire [SSD_W-1:0] ssd_sum;
+
+  tq_cost_ssd #(
+      .SUM_BITS(SSD_W)
+  ) u_ssd (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rec_valid),
+      .in_tag   (rec_tag),
+      .in_rec   (rec),
+      .in_src   (rec_src),
+      .ssd_valid(ssd_valid),
+      .ssd_tag  (ssd_tag),
+      .ssd_sum  (ssd_sum)
+  );
+
+  // Held DC blocks
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_pending <= 2'b00;
+    end else begin
+      if (dc_feed) dc_pending[dc_feed_slot] <= 1'b0;
+      if (dc_valid) dc_pending[dc_slot] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dc_valid) dc_hold[dc_slot] <= dc_lev;
+  end
+
+  // ===========================================================================
+  // I16 modes
+  // ===========================================================================
+  wire              i16_issue;
+  wire              i16_take;
+  wire              i16_iss_pass2;
+  wire              i16_iss_slot;
+  wire [       1:0] i16_iss_mode;
+  wire [       3:0] i16_iss_blk;
+  wire              i16_run;
+  wire              i16_issue_done;
+  wire [       5:0] i16_lev_bufs;
+  wire [       5:0] i16_rec_bufs;
+  wire [       7:0] i16_free;
+  wire [COST_W-1:0] best16_cost;
+  wire [       1:0] best16_mode;
+  wire [       2:0] best16_buf;
+  wire [      79:0] best16_counts;
+  wire              f4_valid;
+  wire              f4_slot;
+  wire [COST_W-1:0] f4_cost;
+  wire [       3:0] fin_mode;
+  wire [       1:0] i16_dc_done;
+
+  tq_cost_i16 u_i16 (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .mb_setup      (mb_setup),
+      .luma_go       (luma_go),
+      .i16_list      (i16_list),
+      .i16_count     (i16_count),
+      .mb_i16_bits   (mb_i16_bits),
+      .avail_a       (avail_a),
+      .avail_b       (avail_b),
+      .nbr_top_nz    (nbr_top_nz),
+      .nbr_left_nz   (nbr_left_nz),
+      .ws_lambda     (ws_lambda),
+      .ws_token      (ws_token),
+      .pool_la_valid (pool_la_valid),
+      .pool_la_id    (pool_la_id),
+      .dc_valid      (dc_valid),
+      .dc_slot       (dc_slot),
+      .rate_valid    (rate_valid),
+      .rate_tag      (rate_tag),
+      .rate_tc       (rate_tc),
+      .rate_rest     (rate_rest),
+      .rate_bits     (rate_bits),
+      .ssd_valid     (ssd_valid),
+      .ssd_tag       (ssd_tag),
+      .ssd_sum       (ssd_sum),
+      .i16_issue     (i16_issue),
+      .i16_take      (i16_take),
+      .i16_iss_pass2 (i16_iss_pass2),
+      .i16_iss_slot  (i16_iss_slot),
+      .i16_iss_mode  (i16_iss_mode),
+      .i16_iss_blk   (i16_iss_blk),
+      .i16_run       (i16_run),
+      .i16_issue_done(i16_issue_done),
+      .i16_done      (i16_done),
+      .i16_lev_bufs  (i16_lev_bufs),
+      .i16_rec_bufs  (i16_rec_bufs),
+      .i16_free      (i16_free),
+      .best16_cost   (best16_cost),
+      .best16_mode   (best16_mode),
+      .best16_buf    (best16_buf),
+      .best16_counts (best16_counts),
+      .f4_valid      (f4_valid),
+      .f4_slot       (f4_slot),
+      .f4_cost       (f4_cost),
+      .fin_mode      (fin_mode),
+      .i16_dc_done   (i16_dc_done),
+      .dc_ctx        (dc_ctx)
+  );
+
+  // ===========================================================================
+  // I4 chain
+  // ===========================================================================
+  wire              i4_start;
+  wire              i4_issue;
+  wire [       3:0] i4_iss_mode;
+  wire              i4_iss_last;
+  wire [       3:0] i4_iss_raster;
+  wire              commit_pending;
+  wire [       3:0] i4_blk;
+  wire [       3:0] i4_raster;
+  wire [     255:0] best4_lev;
+  wire [     127:0] best4_rec;
+  wire [       2:0] i4_buf;
+  wire              i4_finished;
+  wire [COST_W-1:0] i4_cost;
+  wire [      79:0] i4_counts;
+  wire [      63:0] i4_modes_r;
+  wire [      15:0] i4_mpm_flags;
+  wire [      47:0] i4_rems;
+  wire              j_valid;
+  wire [       3:0] j_mode;
+  wire [COST_W-1:0] j_cost;
+  wire [       3:0] best4_mode;
+  wire [COST_W-1:0] best4_cost;
+  wire              mb_valid;
+  wire [       3:0] mb_mode;
+
+  tq_cost_i4 u_i4 (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .mb_setup       (mb_setup),
+      .i16_issued     (i16_issue_done && !i16_run),
+      .lr_mb_i4       (lr_mb_i4),
+      .avail_a        (avail_a),
+      .avail_b        (avail_b),
+      .avail_d        (avail_d),
+      .nbr_top_kind   (nbr_top_kind),
+      .nbr_left_kind  (nbr_left_kind),
+      .nbr_top_i4mode (nbr_top_i4mode),
+      .nbr_left_i4mode(nbr_left_i4mode),
+      .nbr_top_nz     (nbr_top_nz),
+      .nbr_left_nz    (nbr_left_nz),
+      .ws_lambda      (ws_lambda),
+      .ws_modebits0   (ws_modebits0),
+      .pool_la_valid  (pool_la_valid),
+      .pool_la_id     (pool_la_id),
+      .lev_valid      (lev_valid),
+      .lev_tag        (lev_tag),
+      .lev            (lev),
+      .rec_valid      (rec_valid),
+      .rec_tag        (rec_tag),
+      .rec            (rec),
+      .rate_valid     (rate_valid),
+      .rate_tag       (rate_tag),
+      .rate_tc        (rate_tc),
+      .rate_bits      (rate_bits),
+      .ssd_valid      (ssd_valid),
+      .ssd_tag        (ssd_tag),
+      .ssd_sum        (ssd_sum),
+      .i4_start       (i4_start),
+      .i4_issue       (i4_issue),
+      .i4_iss_mode    (i4_iss_mode),
+      .i4_iss_last    (i4_iss_last),
+      .i4_iss_raster  (i4_iss_raster),
+      .blk_ctx        (blk_ctx),
+      .commit_pending (commit_pending),
+      .i4_blk         (i4_blk),
+      .i4_raster      (i4_raster),
+      .best4_lev      (best4_lev),
+      .best4_rec      (best4_rec),
+      .i4_buf         (i4_buf),
+      .i4_finished    (i4_finished),
+      .i4_cost        (i4_cost),
+      .i4_counts      (i4_counts),
+      .i4_modes_r     (i4_modes_r),
+      .i4_mpm_flags   (i4_mpm_flags),
+      .i4_rems        (i4_rems),
+      .j_valid        (j_valid),
+      .j_mode         (j_mode),
+      .j_cost         (j_cost),
+      .best4_mode     (best4_mode),
+      .best4_cost     (best4_cost),
+      .mb_valid       (mb_valid),
+      .mb_mode        (mb_mode)
+  );
+
+  assign i4_done            = i4_finished;
+  assign cost_la_take       = i16_take || i4_start;
+  assign cost_ip_commit     = commit_pending;
+  assign cost_ip_commit_blk = i4_blk;
+  assign cost_ip_commit_rec = best4_rec;
+
+  // Issue registers for both sequencers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iss_valid <= 1'b0;
+    end else begin
+      iss_valid <= i16_issue || i4_issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (i16_issue) begin
+      iss_i16    <= 1'b1;
+      iss_pass2  <= i16_iss_pass2;
+      iss_slot   <= i16_iss_slot;
+      iss_last   <= 1'b0;
+      iss_mode   <= {2'd0, i16_iss_mode};
+      iss_raster <= i16_iss_blk;
+    end else begin
+      iss_i16    <= 1'b0;
+      iss_pass2  <= 1'b0;
+      iss_slot   <= 1'b0;
+      iss_last   <= i4_iss_last;
+      iss_mode   <= i4_iss_mode;
+      iss_raster <= i4_iss_raster;
+    end
+  end
+
+  // ===========================================================================
+  // Pool writes
+  // ===========================================================================
+  assign cost_pw_lev_en  = lev_i16_p1 || commit_pending;
+  assign cost_pw_lev_buf = commit_pending ? i4_buf : i16_lev_bufs[3*lev_tag[TAG_SLOT]+:3];
+  assign cost_pw_lev_blk = commit_pending ? i4_raster : lev_tag[TAG_BLK_LSB+:4];
+  assign cost_pw_lev     = commit_pending ? best4_lev : lev;
+
+  assign cost_pw_rec_en  = (rec_valid && rec_tag[TAG_I16]) || commit_pending;
+  assign cost_pw_rec_buf = commit_pending ? i4_buf : i16_rec_bufs[3*rec_tag[TAG_SLOT]+:3];
+  assign cost_pw_rec_blk = commit_pending ? i4_raster : rec_tag[TAG_BLK_LSB+:4];
+  assign cost_pw_rec     = commit_pending ? best4_rec : rec;
+
+  assign cost_pw_dc_en   = dc_valid;
+  assign cost_pw_dc_buf  = i16_lev_bufs[3*dc_slot+:3];
+  assign cost_pw_dc      = dc_lev;
+
+  // ===========================================================================
+  // MB decision and record
+  // ===========================================================================
+  wire [       7:0] mb_free;
+  wire [COST_W-1:0] mb_cost_i4;
+  wire [COST_W-1:0] mb_cost_i16;
+  wire [COST_W-1:0] win_cost;
+  wire [       2:0] win_type;
+
+  tq_cost_mb u_mb (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .instance_id   (instance_id),
+      .st_add        (mb_state == ST_ADD),
+      .st_intra      (mb_state == ST_INTRA),
+      .st_choose     (mb_state == ST_CHOOSE),
+      .st_pick       (mb_state == ST_PICK),
+      .i4_cost       (i4_cost),
+      .i4_buf        (i4_buf),
+      .i4_counts     (i4_counts),
+      .i4_modes_r    (i4_modes_r),
+      .i4_mpm_flags  (i4_mpm_flags),
+      .i4_rems       (i4_rems),
+      .best16_cost   (best16_cost),
+      .best16_mode   (best16_mode),
+      .best16_buf    (best16_buf),
+      .best16_counts (best16_counts),
+      .pre_s2_qid    (pre_s2_qid),
+      .pre_s2_ncand  (pre_s2_ncand),
+      .pre_s2_flags  (pre_s2_flags),
+      .ws_qp_y       (ws_qp_y),
+      .ws_ptype      (ws_ptype),
+      .ws_stream     (ws_stream),
+      .ws_tag        (ws_tag),
+      .ws_mbx        (ws_mbx),
+      .ws_mby        (ws_mby),
+      .ws_slice      (ws_slice),
+      .ws_gen        (ws_gen),
+      .inter_c_cost  (inter_c_cost),
+      .inter_c_mode  (inter_c_mode),
+      .inter_c_buf   (inter_c_buf),
+      .inter_c_nz    (inter_c_nz),
+      .inter_c_cbp   (inter_c_cbp),
+      .inter_p_valid (inter_p_valid),
+      .inter_p_cost  (inter_p_cost),
+      .inter_p_type  (inter_p_type),
+      .inter_p_cidx  (inter_p_cidx),
+      .inter_p_lbuf  (inter_p_lbuf),
+      .inter_p_cbuf  (inter_p_cbuf),
+      .inter_p_nz    (inter_p_nz),
+      .inter_p_c_nz  (inter_p_c_nz),
+      .inter_p_cbp   (inter_p_cbp),
+      .inter_p_mv    (inter_p_mv),
+      .inter_p_mvd   (inter_p_mvd),
+      .cost_mb_intra (cost_mb_intra),
+      .mb_free       (mb_free),
+      .mb_cost_i4    (mb_cost_i4),
+      .mb_cost_i16   (mb_cost_i16),
+      .win_cost      (win_cost),
+      .win_type      (win_type),
+      .cost_wb_lbuf  (cost_wb_lbuf),
+      .cost_wb_cbuf  (cost_wb_cbuf),
+      .cost_wb_i4mode(cost_wb_i4mode),
+      .cost_wb_nz    (cost_wb_nz),
+      .cost_wb_nz_cb (cost_wb_nz_cb),
+      .cost_wb_nz_cr (cost_wb_nz_cr),
+      .cost_wb_mv    (cost_wb_mv),
+      .cost_wb_kind  (cost_wb_kind),
+      .cost_h_qid    (cost_h_qid),
+      .cost_h_hdr    (cost_h_hdr),
+      .cost_h_modes  (cost_h_modes),
+      .cost_h_nz     (cost_h_nz),
+      .cost_h_mv     (cost_h_mv),
+      .cost_h_mvd    (cost_h_mvd),
+      .cost_h_i16    (cost_h_i16),
+      .cost_h_lbuf   (cost_h_lbuf),
+      .cost_h_cbuf   (cost_h_cbuf)
+  );
+
+  assign cost_lfree = i16_free | mb_free;
+
+  assign cost_wb_bottom_y = pool_wb_bottom_y;
+  assign cost_wb_right_y = pool_wb_right_y;
+  assign cost_wb_bottom_cb = pool_wb_bottom_cb;
+  assign cost_wb_bottom_cr = pool_wb_bottom_cr;
+  assign cost_wb_right_cb = pool_wb_right_cb;
+  assign cost_wb_right_cr = pool_wb_right_cr;
+
+  // Lists 1 to 5 serve the chroma and inter paths; the DC component and tag,
+  // and the last scan position, are not needed here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = ^{
+    ws_mf[1535:256],
+    ws_ls[1535:256],
+    dc_comp,
+    dc_tag,
+    rate_last,
+    lr_mb_full[TQ_LR_SHIFT-1:0],
+    i4_raster
+  };
+
+  // Decision views read only by the bound checker
+  wire unused_views = ^{
+    f4_valid,
+    f4_slot,
+    f4_cost,
+    fin_mode,
+    i16_dc_done,
+    j_valid,
+    j_mode,
+    j_cost,
+    best4_mode,
+    best4_cost,
+    mb_valid,
+    mb_mode,
+    mb_cost_i4,
+    mb_cost_i16,
+    win_cost,
+    win_type
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,441 @@
+// =============================================================================
+// tq_cost_i16.v : intra 16x16 mode sequencer and decision
+// =============================================================================
+
+module tq_cost_i16 (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire          mb_setup,
+    input  wire          luma_go,
+    input  wire [   7:0] i16_list,
+    input  wire [   2:0] i16_count,
+    input  wire [  15:0] mb_i16_bits,
+    input  wire          avail_a,
+    input  wire          avail_b,
+    input  wire [  19:0] nbr_top_nz,
+    input  wire [  19:0] nbr_left_nz,
+    input  wire [  15:0] ws_lambda,
+    input  wire [2719:0] ws_token,
+    input  wire          pool_la_valid,
+    input  wire [   2:0] pool_la_id,
+    // unit results
+    input  wire          dc_valid,
+    input  wire          dc_slot,
+    input  wire          rate_valid,
+    input  wire [  15:0] rate_tag,
+    input  wire [   4:0] rate_tc,
+    input  wire [  15:0] rate_rest,
+    input  wire [  15:0] rate_bits,
+    input  wire          ssd_valid,
+    input  wire [  15:0] ssd_tag,
+    input  wire [  25:0] ssd_sum,
+    // issue
+    output wire          i16_issue,
+    output wire          i16_take,
+    output wire          i16_iss_pass2,
+    output wire          i16_iss_slot,
+    output wire [   1:0] i16_iss_mode,
+    output wire [   3:0] i16_iss_blk,
+    output reg           i16_run,
+    output reg           i16_issue_done,
+    output wire          i16_done,
+    output wire [   5:0] i16_lev_bufs,
+    output wire [   5:0] i16_rec_bufs,
+    // results
+    output reg  [   7:0] i16_free,
+    output reg  [  31:0] best16_cost,
+    output reg  [   1:0] best16_mode,
+    output reg  [   2:0] best16_buf,
+    output wire [  79:0] best16_counts,
+    output reg           f4_valid,
+    output reg           f4_slot,
+    output reg  [  31:0] f4_cost,
+    output reg  [   3:0] fin_mode,
+    output reg  [   1:0] i16_dc_done,
+    output reg  [   1:0] dc_ctx
+);
+
+  `include "tq_defs.vh"
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  localparam integer BLOCKS = 16;
+  localparam integer NZ_W = TQ_NZ_BITS;
+  localparam integer RATE_W = TQ_RATE_BITS;
+  localparam integer COST_W = TQ_COST_BITS;
+  localparam integer SSD_W = TQ_SSD_BITS;
+  localparam integer LR_FULL_W = TQ_LAMBDA_BITS + TQ_RATE_BITS;
+  localparam [RATE_W-1:0] RATE_MAX = {RATE_W{1'b1}};
+  localparam [COST_W-1:0] COST_MAX = {COST_W{1'b1}};
+
+  // tag fields
+  localparam integer TAG_BLK_LSB = 4;
+  localparam integer TAG_I16 = 8;
+  localparam integer TAG_SLOT = 9;
+  localparam integer TAG_DC = 11;
+
+  // AC bits of 16 blocks, each below 2^13, never carry past this width
+  localparam integer AC_SUM_W = TQ_RATE_BITS + 4;
+
+  // ===========================================================================
+  // Functions
+  // ===========================================================================
+  // Context class of a block from its neighbors' counts. Counts are at most
+  // 16, so the top bit of the half sum is always zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [1:0] ctx_class;
+    input have_a;
+    input [NZ_W-1:0] count_a;
+    input have_b;
+    input [NZ_W-1:0] count_b;
+    reg [  NZ_W:0] sum;
+    reg [  NZ_W:0] half;
+    reg [NZ_W-1:0] nc;
+    begin
+      sum  = {1'b0, count_a} + {1'b0, count_b} + 1'b1;
+      half = sum >> 1;
+      case ({
+        have_a, have_b
+      })
+        2'b11:   nc = half[NZ_W-1:0];
+        2'b10:   nc = count_a;
+        2'b01:   nc = count_b;
+        default: nc = {NZ_W{1'b0}};
+      endcase
+      if (nc < 5'd2) ctx_class = 2'd0;
+      else if (nc < 5'd4) ctx_class = 2'd1;
+      else if (nc < 5'd8) ctx_class = 2'd2;
+      else ctx_class = 2'd3;
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic [RATE_W-1:0] rate_add;
+    input [RATE_W-1:0] a;
+    input [RATE_W-1:0] b;
+    reg [RATE_W:0] sum;
+    begin
+      sum = {1'b0, a} + {1'b0, b};
+      rate_add = sum[RATE_W] ? RATE_MAX : sum[RATE_W-1:0];
+    end
+  endfunction
+
+  function automatic [COST_W-1:0] cost_add;
+    input [COST_W-1:0] a;
+    input [COST_W-1:0] b;
+    reg [COST_W:0] sum;
+    begin
+      sum = {1'b0, a} + {1'b0, b};
+      cost_add = sum[COST_W] ? COST_MAX : sum[COST_W-1:0];
+    end
+  endfunction
+
+  // ===========================================================================
+  // I16 sequencer
+  // ===========================================================================
+  reg [2:0] i16_pass;
+  reg [3:0] i16_blk;
+  reg [2:0] i16_final_count;
+
+  // Pass order with two slots: P1 m0, P1 m1, P2 m0, P1 m2, P2 m1, ...
+  wire [2:0] pass_last = {i16_count[1:0], 1'b0} - 3'd1;
+  wire pass_is_p2 = (i16_pass == pass_last) ? 1'b1 : (i16_pass == 3'd0) ? 1'b0 : !i16_pass[0];
+  wire [2:0] pass_p1_index = (i16_pass + 3'd1) >> 1;
+  wire [      2:0] pass_p2_index = (i16_pass == pass_last) ? (i16_count - 3'd1) :
+                                   ((i16_pass >> 1) - 3'd1);
+  wire [1:0] pass_index = pass_is_p2 ? pass_p2_index[1:0] : pass_p1_index[1:0];
+  wire pass_slot = pass_index[0];
+
+  // per-slot state
+  reg [2:0] i16_buf[0:1];
+  reg [1:0] i16_mode[0:1];
+  reg [4:0] i16_rate_count[0:1];
+  reg [1:0] dc_ready;
+  reg [NZ_W-1:0] i16_tc[0:1][0:BLOCKS-1];
+  reg [RATE_W-1:0] i16_rest[0:1][0:BLOCKS-1];
+  reg [RATE_W-1:0] i16_dc_bits[0:1];
+
+  // finishing state, copied at the start of pass 2
+  reg [2:0] fin_buf[0:1];
+  reg [NZ_W-1:0] fin_tc[0:1][0:BLOCKS-1];
+  reg [1:0] fin_pending;
+  reg [SSD_W-1:0] fin_ssd[0:1];
+  reg [4:0] fin_ssd_count[0:1];
+  reg [AC_SUM_W-1:0] fin_ac_bits[0:1];
+  reg [4:0] fin_ac_count[0:1];
+
+  wire             i16_pass_ok = pass_is_p2 ?
+      (dc_ready[pass_slot] && (i16_rate_count[pass_slot] == 5'd16)) :
+      ((i16_blk != 4'd0) || pool_la_valid);
+  assign i16_issue = i16_run && i16_pass_ok;
+  assign i16_take  = i16_issue && !pass_is_p2 && (i16_blk == 4'd0);
+  wire i16_p2_start = i16_issue && pass_is_p2 && (i16_blk == 4'd0);
+
+  assign i16_done = i16_issue_done && (i16_final_count == i16_count) && !i16_run;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      i16_run        <= 1'b0;
+      i16_pass       <= 3'd0;
+      i16_blk        <= 4'd0;
+      i16_issue_done <= 1'b0;
+    end else if (mb_setup) begin
+      i16_run        <= 1'b0;
+      i16_pass       <= 3'd0;
+      i16_blk        <= 4'd0;
+      i16_issue_done <= 1'b0;
+    end else if (luma_go) begin
+      i16_run <= 1'b1;
+    end else if (i16_issue) begin
+      i16_blk <= i16_blk + 4'd1;
+      if (i16_blk == 4'd15) begin
+        i16_pass <= i16_pass + 3'd1;
+        if (i16_pass == pass_last) begin
+          i16_run        <= 1'b0;
+          i16_issue_done <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // AC token bits, one block a cycle beside the pass-2 issue
+  reg ac_valid_p1;
+  reg ac_slot_p1;
+  reg [1:0] ac_ctx_p1;
+  reg [NZ_W-1:0] ac_tc_p1;
+  reg [RATE_W-1:0] ac_rest_p1;
+  reg ac_valid_p2;
+  reg ac_slot_p2;
+  reg [RATE_W-1:0] ac_bits_p2;
+  reg ac_valid_p3;
+  reg ac_slot_p3;
+  reg [RATE_W-1:0] ac_bits_p3;
+
+  wire ac_issue = i16_issue && pass_is_p2;
+  wire [1:0] ac_x = i16_blk[1:0];
+  wire [1:0] ac_y = i16_blk[3:2];
+  wire ac_have_a = (ac_x != 2'd0) || avail_a;
+  wire ac_have_b = (ac_y != 2'd0) || avail_b;
+  wire [  NZ_W-1:0] ac_count_a = (ac_x != 2'd0) ? i16_tc[pass_slot][i16_blk-4'd1] :
+      nbr_left_nz[NZ_W*ac_y+:NZ_W];
+  wire [  NZ_W-1:0] ac_count_b = (ac_y != 2'd0) ? i16_tc[pass_slot][i16_blk-4'd4] :
+      nbr_top_nz[NZ_W*ac_x+:NZ_W];
+  wire [7:0] ac_token;
+
+  tq_cost_token u_token (
+      .in_cat    (TQ_CAT_LUMA_AC),
+      .in_ctx    (ac_ctx_p1),
+      .in_tc     (ac_tc_p1),
+      .ws_token  (ws_token),
+      .token_bits(ac_token)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ac_valid_p1 <= 1'b0;
+      ac_valid_p2 <= 1'b0;
+      ac_valid_p3 <= 1'b0;
+    end else begin
+      ac_valid_p1 <= ac_issue;
+      ac_valid_p2 <= ac_valid_p1;
+      ac_valid_p3 <= ac_valid_p2;
+    end
+  end
+
+  always @(posedge clk) begin
+    ac_slot_p1 <= pass_slot;
+    ac_ctx_p1  <= ctx_class(ac_have_a, ac_count_a, ac_have_b, ac_count_b);
+    ac_tc_p1   <= i16_tc[pass_slot][i16_blk];
+    ac_rest_p1 <= i16_rest[pass_slot][i16_blk];
+    ac_slot_p2 <= ac_slot_p1;
+    ac_bits_p2 <= rate_add(ac_rest_p1, {8'd0, ac_token});
+    ac_slot_p3 <= ac_slot_p2;
+    ac_bits_p3 <= ac_bits_p2;
+  end
+
+  wire [1:0] final_ready;
+  assign final_ready[0] = fin_pending[0] && i16_dc_done[0] && (fin_ssd_count[0] == 5'd16) &&
+      (fin_ac_count[0] == 5'd16);
+  assign final_ready[1] = fin_pending[1] && i16_dc_done[1] && (fin_ssd_count[1] == 5'd16) &&
+      (fin_ac_count[1] == 5'd16);
+  wire    final_fire = |final_ready;
+  wire    final_slot = !final_ready[0];
+
+  // Slot bookkeeping
+  integer b;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_ready    <= 2'b00;
+      i16_dc_done <= 2'b00;
+      fin_pending <= 2'b00;
+      for (b = 0; b < 2; b = b + 1) begin
+        i16_rate_count[b] <= 5'd0;
+        fin_ssd_count[b]  <= 5'd0;
+        fin_ac_count[b]   <= 5'd0;
+      end
+    end else begin
+      if (mb_setup) begin
+        dc_ready    <= 2'b00;
+        i16_dc_done <= 2'b00;
+        fin_pending <= 2'b00;
+      end
+      if (i16_take) begin
+        dc_ready[pass_slot]       <= 1'b0;
+        i16_rate_count[pass_slot] <= 5'd0;
+      end
+      if (dc_valid) dc_ready[dc_slot] <= 1'b1;
+      if (rate_valid && rate_tag[TAG_I16] && !rate_tag[TAG_DC]) begin
+        i16_rate_count[rate_tag[TAG_SLOT]] <= i16_rate_count[rate_tag[TAG_SLOT]] + 5'd1;
+      end
+      if (rate_valid && rate_tag[TAG_I16] && rate_tag[TAG_DC]) begin
+        i16_dc_done[rate_tag[TAG_SLOT]] <= 1'b1;
+      end
+      if (i16_p2_start) begin
+        fin_pending[pass_slot]   <= 1'b1;
+        fin_ssd_count[pass_slot] <= 5'd0;
+        fin_ac_count[pass_slot]  <= 5'd0;
+      end
+      if (ssd_valid && ssd_tag[TAG_I16]) begin
+        fin_ssd_count[ssd_tag[TAG_SLOT]] <= fin_ssd_count[ssd_tag[TAG_SLOT]] + 5'd1;
+      end
+      if (ac_valid_p3) begin
+        fin_ac_count[ac_slot_p3] <= fin_ac_count[ac_slot_p3] + 5'd1;
+      end
+      if (final_fire) begin
+        fin_pending[final_slot] <= 1'b0;
+        i16_dc_done[final_slot] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (i16_take) begin
+      i16_buf[pass_slot]  <= pool_la_id;
+      i16_mode[pass_slot] <= i16_list[2*pass_index+:2];
+    end
+    if (rate_valid && rate_tag[TAG_I16] && !rate_tag[TAG_DC]) begin
+      i16_tc[rate_tag[TAG_SLOT]][rate_tag[TAG_BLK_LSB+:4]]   <= rate_tc;
+      i16_rest[rate_tag[TAG_SLOT]][rate_tag[TAG_BLK_LSB+:4]] <= rate_rest;
+    end
+    if (rate_valid && rate_tag[TAG_I16] && rate_tag[TAG_DC]) begin
+      i16_dc_bits[rate_tag[TAG_SLOT]] <= rate_bits;
+    end
+    if (i16_p2_start) begin
+      fin_buf[pass_slot] <= i16_buf[pass_slot];
+      fin_mode[2*pass_slot+:2] <= i16_mode[pass_slot];
+      for (b = 0; b < BLOCKS; b = b + 1) begin
+        fin_tc[pass_slot][b] <= i16_tc[pass_slot][b];
+      end
+      fin_ssd[pass_slot]     <= {SSD_W{1'b0}};
+      fin_ac_bits[pass_slot] <= {AC_SUM_W{1'b0}};
+    end
+    if (ssd_valid && ssd_tag[TAG_I16]) begin
+      fin_ssd[ssd_tag[TAG_SLOT]] <= fin_ssd[ssd_tag[TAG_SLOT]] + ssd_sum;
+    end
+    if (ac_valid_p3) begin
+      fin_ac_bits[ac_slot_p3] <= fin_ac_bits[ac_slot_p3] + {4'd0, ac_bits_p3};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // I16 mode finish: rate, lambda-rate product, J and compare
+  // ---------------------------------------------------------------------------
+  reg                  f1_valid;
+  reg                  f1_slot;
+  reg  [   AC_SUM_W:0] f1_rate_sum;
+  reg                  f2_valid;
+  reg                  f2_slot;
+  reg  [   RATE_W-1:0] f2_rate;
+  reg                  f3_valid;
+  reg                  f3_slot;
+  reg  [   COST_W-1:0] f3_lr;
+
+  reg                  best16_have;
+  reg  [     NZ_W-1:0] best16_tc                                           [0:BLOCKS-1];
+
+  wire [LR_FULL_W-1:0] f2_lr_full = ws_lambda * f2_rate;
+  wire                 f4_better = !best16_have || (f4_cost < best16_cost);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f1_valid        <= 1'b0;
+      f2_valid        <= 1'b0;
+      f3_valid        <= 1'b0;
+      f4_valid        <= 1'b0;
+      best16_have     <= 1'b0;
+      i16_final_count <= 3'd0;
+      i16_free        <= 8'd0;
+    end else begin
+      f1_valid <= final_fire;
+      f2_valid <= f1_valid;
+      f3_valid <= f2_valid;
+      f4_valid <= f3_valid;
+      i16_free <= 8'd0;
+      if (mb_setup) begin
+        best16_have     <= 1'b0;
+        i16_final_count <= 3'd0;
+      end else if (f4_valid) begin
+        i16_final_count <= i16_final_count + 3'd1;
+        best16_have     <= 1'b1;
+        if (f4_better) begin
+          if (best16_have) i16_free <= 8'd1 << best16_buf;
+        end else begin
+          i16_free <= 8'd1 << fin_buf[f4_slot];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    f1_slot <= final_slot;
+    f1_rate_sum <= {5'd0, i16_dc_bits[final_slot]} + {1'b0, fin_ac_bits[final_slot]} +
+        {5'd0, mb_i16_bits};
+    f2_slot <= f1_slot;
+    f2_rate <= (f1_rate_sum > {5'd0, RATE_MAX}) ? RATE_MAX : f1_rate_sum[RATE_W-1:0];
+    f3_slot <= f2_slot;
+    f3_lr <= {{(COST_W - LR_FULL_W + TQ_LR_SHIFT) {1'b0}}, f2_lr_full[LR_FULL_W-1:TQ_LR_SHIFT]};
+    f4_slot <= f3_slot;
+    f4_cost <= cost_add({{(COST_W - SSD_W) {1'b0}}, fin_ssd[f3_slot]}, f3_lr);
+    if (f4_valid && f4_better) begin
+      best16_cost <= f4_cost;
+      best16_mode <= fin_mode[2*f4_slot+:2];
+      best16_buf  <= fin_buf[f4_slot];
+      for (b = 0; b < BLOCKS; b = b + 1) begin
+        best16_tc[b] <= fin_tc[f4_slot][b];
+      end
+    end
+  end
+
+
+  // Context of the DC block from block 0's neighbors
+  always @(posedge clk) begin
+    if (mb_setup) begin
+      dc_ctx <= ctx_class(avail_a, nbr_left_nz[0+:NZ_W], avail_b, nbr_top_nz[0+:NZ_W]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign i16_iss_pass2 = pass_is_p2;
+  assign i16_iss_slot  = pass_slot;
+  assign i16_iss_mode  = i16_list[2*pass_index+:2];
+  assign i16_iss_blk   = i16_blk;
+  assign i16_lev_bufs  = {i16_buf[1], i16_buf[0]};
+  assign i16_rec_bufs  = {fin_buf[1], fin_buf[0]};
+
+  genvar g;
+  generate
+    for (g = 0; g < BLOCKS; g = g + 1) begin : g_best_tc
+      assign best16_counts[NZ_W*g+:NZ_W] = best16_tc[g];
+    end
+  endgenerate
+
+  // Low product bits fall to the shift, and pass indices stay below 4
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = ^{f2_lr_full[TQ_LR_SHIFT-1:0], pass_p1_index[2], pass_p2_index[2]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,413 @@
+// =============================================================================
+// tq_cost_i4.v : intra 4x4 chain and per-block decisions
+// =============================================================================
+
+module tq_cost_i4 (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         mb_setup,
+    input  wire         i16_issued,
+    input  wire [ 31:0] lr_mb_i4,
+    input  wire         avail_a,
+    input  wire         avail_b,
+    input  wire         avail_d,
+    input  wire [  1:0] nbr_top_kind,
+    input  wire [  1:0] nbr_left_kind,
+    input  wire [ 15:0] nbr_top_i4mode,
+    input  wire [ 15:0] nbr_left_i4mode,
+    input  wire [ 19:0] nbr_top_nz,
+    input  wire [ 19:0] nbr_left_nz,
+    input  wire [ 15:0] ws_lambda,
+    input  wire [ 31:0] ws_modebits0,
+    input  wire         pool_la_valid,
+    input  wire [  2:0] pool_la_id,
+    // unit results
+    input  wire         lev_valid,
+    input  wire [ 15:0] lev_tag,
+    input  wire [255:0] lev,
+    input  wire         rec_valid,
+    input  wire [ 15:0] rec_tag,
+    input  wire [127:0] rec,
+    input  wire         rate_valid,
+    input  wire [ 15:0] rate_tag,
+    input  wire [  4:0] rate_tc,
+    input  wire [ 15:0] rate_bits,
+    input  wire         ssd_valid,
+    input  wire [ 15:0] ssd_tag,
+    input  wire [ 25:0] ssd_sum,
+    // issue
+    output wire         i4_start,
+    output wire         i4_issue,
+    output wire [  3:0] i4_iss_mode,
+    output wire         i4_iss_last,
+    output wire [  3:0] i4_iss_raster,
+    output reg  [  1:0] blk_ctx,
+    // commit
+    output reg          commit_pending,
+    output reg  [  3:0] i4_blk,
+    output wire [  3:0] i4_raster,
+    output reg  [255:0] best4_lev,
+    output reg  [127:0] best4_rec,
+    output reg  [  2:0] i4_buf,
+    output reg          i4_finished,
+    output reg  [ 31:0] i4_cost,
+    output wire [ 79:0] i4_counts,
+    output wire [ 63:0] i4_modes_r,
+    output wire [ 15:0] i4_mpm_flags,
+    output wire [ 47:0] i4_rems,
+    // decision view
+    output reg          j_valid,
+    output reg  [  3:0] j_mode,
+    output reg  [ 31:0] j_cost,
+    output reg  [  3:0] best4_mode,
+    output reg  [ 31:0] best4_cost,
+    output reg          mb_valid,
+    output reg  [  3:0] mb_mode
+);
+
+  `include "tq_defs.vh"
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  localparam integer BLOCKS = 16;
+  localparam integer NZ_W = TQ_NZ_BITS;
+  localparam integer RATE_W = TQ_RATE_BITS;
+  localparam integer COST_W = TQ_COST_BITS;
+  localparam integer SSD_W = TQ_SSD_BITS;
+  localparam integer LR_FULL_W = TQ_LAMBDA_BITS + TQ_RATE_BITS;
+  localparam [RATE_W-1:0] RATE_MAX = {RATE_W{1'b1}};
+  localparam [COST_W-1:0] COST_MAX = {COST_W{1'b1}};
+
+  // tag fields
+  localparam integer TAG_MODE_LSB = 0;
+  localparam integer TAG_I16 = 8;
+  localparam integer TAG_LAST = 10;
+
+  // modes and mode-bit fields
+  localparam integer I4_MODES = 9;
+  localparam integer REM_LSB = 8;
+  localparam integer MPM_LSB = 0;
+
+  // ===========================================================================
+  // Functions
+  // ===========================================================================
+  // Raster index of a luma4x4BlkIdx
+  function automatic [3:0] blk_raster;
+    input [3:0] idx;
+    begin
+      blk_raster = {idx[3], idx[1], idx[2], idx[0]};
+    end
+  endfunction
+
+  // Context class of a block from its neighbors' counts. Counts are at most
+  // 16, so the top bit of the half sum is always zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [1:0] ctx_class;
+    input have_a;
+    input [NZ_W-1:0] count_a;
+    input have_b;
+    input [NZ_W-1:0] count_b;
+    reg [  NZ_W:0] sum;
+    reg [  NZ_W:0] half;
+    reg [NZ_W-1:0] nc;
+    begin
+      sum  = {1'b0, count_a} + {1'b0, count_b} + 1'b1;
+      half = sum >> 1;
+      case ({
+        have_a, have_b
+      })
+        2'b11:   nc = half[NZ_W-1:0];
+        2'b10:   nc = count_a;
+        2'b01:   nc = count_b;
+        default: nc = {NZ_W{1'b0}};
+      endcase
+      if (nc < 5'd2) ctx_class = 2'd0;
+      else if (nc < 5'd4) ctx_class = 2'd1;
+      else if (nc < 5'd8) ctx_class = 2'd2;
+      else ctx_class = 2'd3;
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic [RATE_W-1:0] rate_add;
+    input [RATE_W-1:0] a;
+    input [RATE_W-1:0] b;
+    reg [RATE_W:0] sum;
+    begin
+      sum = {1'b0, a} + {1'b0, b};
+      rate_add = sum[RATE_W] ? RATE_MAX : sum[RATE_W-1:0];
+    end
+  endfunction
+
+  function automatic [COST_W-1:0] cost_add;
+    input [COST_W-1:0] a;
+    input [COST_W-1:0] b;
+    reg [COST_W:0] sum;
+    begin
+      sum = {1'b0, a} + {1'b0, b};
+      cost_add = sum[COST_W] ? COST_MAX : sum[COST_W-1:0];
+    end
+  endfunction
+
+  // ===========================================================================
+  // I4 chain
+  // ===========================================================================
+  reg        i4_run;
+  reg        i4_issuing;
+  reg  [8:0] i4_left;
+  reg        i4_first;
+  reg        i4_have_buf;
+
+  wire       i4_commit_now;
+
+  // block being committed, its position and neighbors
+  assign i4_raster = blk_raster(i4_blk);
+  wire [1:0] i4_x = i4_raster[1:0];
+  wire [1:0] i4_y = i4_raster[3:2];
+  wire i4_have_left = (i4_x != 2'd0) || avail_a;
+  wire i4_have_top = (i4_y != 2'd0) || avail_b;
+
+  // The next block issues in the cycle of the commit, so its modes come
+  // from the block after i4_blk in that cycle.
+  wire [3:0] sel_blk = i4_commit_now ? i4_blk + 4'd1 : i4_blk;
+  wire [3:0] sel_raster = blk_raster(sel_blk);
+  wire [1:0] sel_x = sel_raster[1:0];
+  wire [1:0] sel_y = sel_raster[3:2];
+  wire sel_left = (sel_x != 2'd0) || avail_a;
+  wire sel_top = (sel_y != 2'd0) || avail_b;
+  wire             sel_corner = (sel_x != 2'd0 && sel_y != 2'd0) ||
+                                (sel_x == 2'd0 && sel_y != 2'd0 && avail_a) ||
+                                (sel_x != 2'd0 && sel_y == 2'd0 && avail_b) ||
+                                (sel_x == 2'd0 && sel_y == 2'd0 && avail_d);
+  wire sel_all = sel_left && sel_top && sel_corner;
+  wire [8:0] sel_mask = {
+    sel_left, sel_top, sel_all, sel_all, sel_all, sel_top, 1'b1, sel_left, sel_top
+  };
+  wire [8:0] i4_modes = (i4_first || i4_commit_now) ? sel_mask : i4_left;
+
+  reg [3:0] i4_next_mode;
+  integer q;
+
+  always @(*) begin
+    i4_next_mode = 4'd0;
+    for (q = I4_MODES - 1; q >= 0; q = q - 1) begin
+      if (i4_modes[q]) i4_next_mode = q[3:0];
+    end
+  end
+
+  wire [8:0] i4_rest_modes = i4_modes & ~(9'd1 << i4_next_mode);
+  assign i4_start = i16_issued && !i4_run && !i4_finished && pool_la_valid && !i4_have_buf;
+  assign i4_issue = i4_run && (i4_issuing || (i4_commit_now && i4_blk != 4'd15));
+  reg ctx_load;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      i4_run      <= 1'b0;
+      i4_issuing  <= 1'b0;
+      i4_blk      <= 4'd0;
+      i4_left     <= 9'd0;
+      i4_first    <= 1'b1;
+      i4_finished <= 1'b0;
+      i4_have_buf <= 1'b0;
+      i4_buf      <= 3'd0;
+    end else if (mb_setup) begin
+      i4_run      <= 1'b0;
+      i4_issuing  <= 1'b0;
+      i4_blk      <= 4'd0;
+      i4_first    <= 1'b1;
+      i4_finished <= 1'b0;
+      i4_have_buf <= 1'b0;
+    end else begin
+      if (i4_start) begin
+        i4_run      <= 1'b1;
+        i4_issuing  <= 1'b1;
+        i4_first    <= 1'b1;
+        i4_have_buf <= 1'b1;
+        i4_buf      <= pool_la_id;
+      end
+      if (i4_commit_now) begin
+        i4_blk <= i4_blk + 4'd1;
+        if (i4_blk == 4'd15) begin
+          i4_run      <= 1'b0;
+          i4_finished <= 1'b1;
+        end
+      end
+      if (i4_issue) begin
+        i4_first   <= 1'b0;
+        i4_left    <= i4_rest_modes;
+        i4_issuing <= (i4_rest_modes != 9'd0);
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_load <= 1'b0;
+    end else begin
+      ctx_load <= i4_issue && (i4_first || i4_commit_now);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Block context and most probable mode
+  // ---------------------------------------------------------------------------
+  reg [NZ_W-1:0] i4_tc[0:BLOCKS-1];  // raster
+  reg [3:0] i4_mode[0:BLOCKS-1];  // raster
+  reg [3:0] blk_mpm;
+
+  wire [NZ_W-1:0] i4_count_a = (i4_x != 2'd0) ? i4_tc[i4_raster-4'd1] :
+      nbr_left_nz[NZ_W*i4_y+:NZ_W];
+  wire [NZ_W-1:0] i4_count_b = (i4_y != 2'd0) ? i4_tc[i4_raster-4'd4] : nbr_top_nz[NZ_W*i4_x+:NZ_W];
+  wire [     3:0] i4_mode_a = (i4_x != 2'd0) ? i4_mode[i4_raster-4'd1] :
+      (nbr_left_kind == TQ_NK_I4) ? nbr_left_i4mode[4*i4_y+:4] : TQ_I4_DC;
+  wire [     3:0] i4_mode_b = (i4_y != 2'd0) ? i4_mode[i4_raster-4'd4] :
+      (nbr_top_kind == TQ_NK_I4) ? nbr_top_i4mode[4*i4_x+:4] : TQ_I4_DC;
+  wire [     3:0] i4_mpm = !(i4_have_left && i4_have_top) ? TQ_I4_DC :
+      (i4_mode_a < i4_mode_b) ? i4_mode_a : i4_mode_b;
+
+  // One cycle after a block's first issue, i4_blk names it and the arrays
+  // hold the previous commit
+  always @(posedge clk) begin
+    if (ctx_load) begin
+      blk_ctx <= ctx_class(i4_have_left, i4_count_a, i4_have_top, i4_count_b);
+      blk_mpm <= i4_mpm;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Per-mode results
+  // ---------------------------------------------------------------------------
+  reg [255:0] mode_lev[0:I4_MODES-1];
+  reg [127:0] mode_rec[0:I4_MODES-1];
+  reg [NZ_W-1:0] mode_tc[0:I4_MODES-1];
+  reg [COST_W-1:0] mode_lr[0:I4_MODES-1];
+
+  wire [3:0] lev_mode = lev_tag[TAG_MODE_LSB+:4];
+  wire [3:0] rec_mode = rec_tag[TAG_MODE_LSB+:4];
+  wire [3:0] rate_mode = rate_tag[TAG_MODE_LSB+:4];
+  wire [3:0] ssd_mode = ssd_tag[TAG_MODE_LSB+:4];
+
+  // rate plus mode bits, then its lambda-rate product
+  reg [RATE_W-1:0] mb_rate;
+  wire [         7:0] mode_bits = (rate_mode == blk_mpm) ? ws_modebits0[MPM_LSB+:8] :
+      ws_modebits0[REM_LSB+:8];
+  wire [LR_FULL_W-1:0] mb_lr_full = ws_lambda * mb_rate;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mb_valid <= 1'b0;
+    end else begin
+      mb_valid <= rate_valid && !rate_tag[TAG_I16];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lev_valid && !lev_tag[TAG_I16]) mode_lev[lev_mode] <= lev;
+    if (rec_valid && !rec_tag[TAG_I16]) mode_rec[rec_mode] <= rec;
+    if (rate_valid && !rate_tag[TAG_I16]) begin
+      mode_tc[rate_mode] <= rate_tc;
+      mb_mode            <= rate_mode;
+      mb_rate            <= rate_add(rate_bits, {8'd0, mode_bits});
+    end
+    if (mb_valid) begin
+      mode_lr[mb_mode] <= {
+        {(COST_W - LR_FULL_W + TQ_LR_SHIFT) {1'b0}}, mb_lr_full[LR_FULL_W-1:TQ_LR_SHIFT]
+      };
+    end
+  end
+
+  // J of each mode as its SSD arrives
+  reg j_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      j_valid <= 1'b0;
+    end else begin
+      j_valid <= ssd_valid && !ssd_tag[TAG_I16];
+    end
+  end
+
+  always @(posedge clk) begin
+    j_last <= ssd_tag[TAG_LAST];
+    j_mode <= ssd_mode;
+    j_cost <= cost_add({{(COST_W - SSD_W) {1'b0}}, ssd_sum}, mode_lr[ssd_mode]);
+  end
+
+  // Running minimum over the block's modes, which arrive in ascending order,
+  // so a strictly lower cost is needed to replace the current best.
+  reg               best4_have;
+  reg  [  NZ_W-1:0] best4_tc;
+  reg  [COST_W-1:0] i4_sum;
+
+  wire              j_better = !best4_have || (j_cost < best4_cost);
+
+  assign i4_commit_now = commit_pending;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      best4_have     <= 1'b0;
+      commit_pending <= 1'b0;
+    end else begin
+      commit_pending <= j_valid && j_last;
+      if (j_valid) best4_have <= 1'b1;
+      if (commit_pending) best4_have <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (j_valid && j_better) begin
+      best4_cost <= j_cost;
+      best4_mode <= j_mode;
+      best4_lev  <= mode_lev[j_mode];
+      best4_rec  <= mode_rec[j_mode];
+      best4_tc   <= mode_tc[j_mode];
+    end
+  end
+
+  // Commit: predictor, pool and the MB arrays
+  reg [15:0] i4_mpm_flag;  // raster
+  reg [2:0] i4_rem[0:BLOCKS-1];  // raster
+
+  wire commit_is_mpm = (best4_mode == blk_mpm);
+  wire [3:0] commit_rem = (best4_mode > blk_mpm) ? best4_mode - 4'd1 : best4_mode;
+
+  always @(posedge clk) begin
+    if (mb_setup) begin
+      i4_sum <= {COST_W{1'b0}};
+    end else if (commit_pending) begin
+      i4_tc[i4_raster]       <= best4_tc;
+      i4_mode[i4_raster]     <= best4_mode;
+      i4_mpm_flag[i4_raster] <= commit_is_mpm;
+      i4_rem[i4_raster]      <= commit_is_mpm ? 3'd0 : commit_rem[2:0];
+      i4_sum                 <= cost_add(i4_sum, best4_cost);
+    end
+    if (i4_finished) begin
+      i4_cost <= cost_add(i4_sum, lr_mb_i4);
+    end
+  end
+
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign i4_iss_mode   = i4_next_mode;
+  assign i4_iss_last   = (i4_rest_modes == 9'd0);
+  assign i4_iss_raster = sel_raster;
+
+  genvar g;
+  generate
+    for (g = 0; g < BLOCKS; g = g + 1) begin : g_arrays
+      assign i4_counts[NZ_W*g+:NZ_W] = i4_tc[g];
+      assign i4_modes_r[4*g+:4]      = i4_mode[g];
+      assign i4_rems[3*g+:3]         = i4_rem[g];
+    end
+  endgenerate
+  assign i4_mpm_flags = i4_mpm_flag;
+
+  // Only the I4 mode-bit fields are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = ^{mb_lr_full[TQ_LR_SHIFT-1:0], commit_rem[3], sel_blk[3], ws_modebits0[31:16]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,260 @@
+// =============================================================================
+// tq_cost_mb.v : MB decision, record fields and write-back fields
+// =============================================================================
+
+module tq_cost_mb (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire [  2:0] instance_id,
+    input  wire         st_add,
+    input  wire         st_intra,
+    input  wire         st_choose,
+    input  wire         st_pick,
+    // luma results
+    input  wire [ 31:0] i4_cost,
+    input  wire [  2:0] i4_buf,
+    input  wire [ 79:0] i4_counts,
+    input  wire [ 63:0] i4_modes_r,
+    input  wire [ 15:0] i4_mpm_flags,
+    input  wire [ 47:0] i4_rems,
+    input  wire [ 31:0] best16_cost,
+    input  wire [  1:0] best16_mode,
+    input  wire [  2:0] best16_buf,
+    input  wire [ 79:0] best16_counts,
+    // slot and working set
+    input  wire [  1:0] pre_s2_qid,
+    input  wire [  2:0] pre_s2_ncand,
+    input  wire [  6:0] pre_s2_flags,
+    input  wire [  5:0] ws_qp_y,
+    input  wire         ws_ptype,
+    input  wire [  2:0] ws_stream,
+    input  wire [  3:0] ws_tag,
+    input  wire [  7:0] ws_mbx,
+    input  wire [  7:0] ws_mby,
+    input  wire         ws_slice,
+    input  wire [  7:0] ws_gen,
+    // chroma and inter results
+    input  wire [ 31:0] inter_c_cost,
+    input  wire [  1:0] inter_c_mode,
+    input  wire [  2:0] inter_c_buf,
+    input  wire [ 39:0] inter_c_nz,
+    input  wire [  1:0] inter_c_cbp,
+    input  wire         inter_p_valid,
+    input  wire [ 31:0] inter_p_cost,
+    input  wire [  2:0] inter_p_type,
+    input  wire [  1:0] inter_p_cidx,
+    input  wire [  2:0] inter_p_lbuf,
+    input  wire [  2:0] inter_p_cbuf,
+    input  wire [ 79:0] inter_p_nz,
+    input  wire [ 39:0] inter_p_c_nz,
+    input  wire [  5:0] inter_p_cbp,
+    input  wire [111:0] inter_p_mv,
+    input  wire [119:0] inter_p_mvd,
+    // decision
+    output reg          cost_mb_intra,
+    output reg  [  7:0] mb_free,
+    output reg  [ 31:0] mb_cost_i4,
+    output reg  [ 31:0] mb_cost_i16,
+    output reg  [ 31:0] win_cost,
+    output reg  [  2:0] win_type,
+    // write-back fields
+    output reg  [  2:0] cost_wb_lbuf,
+    output reg  [  2:0] cost_wb_cbuf,
+    output reg  [ 63:0] cost_wb_i4mode,
+    output reg  [ 79:0] cost_wb_nz,
+    output reg  [ 19:0] cost_wb_nz_cb,
+    output reg  [ 19:0] cost_wb_nz_cr,
+    output reg  [447:0] cost_wb_mv,
+    output reg  [  1:0] cost_wb_kind,
+    // handoff fields
+    output reg  [  1:0] cost_h_qid,
+    output reg  [127:0] cost_h_hdr,
+    output reg  [127:0] cost_h_modes,
+    output reg  [127:0] cost_h_nz,
+    output reg  [127:0] cost_h_mv,
+    output reg  [127:0] cost_h_mvd,
+    output reg          cost_h_i16,
+    output reg  [  2:0] cost_h_lbuf,
+    output reg  [  2:0] cost_h_cbuf
+);
+
+  `include "tq_defs.vh"
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  localparam integer BLOCKS = 16;
+  localparam integer NZ_W = TQ_NZ_BITS;
+  localparam integer COST_W = TQ_COST_BITS;
+  localparam [COST_W-1:0] COST_MAX = {COST_W{1'b1}};
+
+  // ===========================================================================
+  // Functions
+  // ===========================================================================
+  // Raster index of a luma4x4BlkIdx
+  function automatic [3:0] blk_raster;
+    input [3:0] idx;
+    begin
+      blk_raster = {idx[3], idx[1], idx[2], idx[0]};
+    end
+  endfunction
+
+  function automatic [COST_W-1:0] cost_add;
+    input [COST_W-1:0] a;
+    input [COST_W-1:0] b;
+    reg [COST_W:0] sum;
+    begin
+      sum = {1'b0, a} + {1'b0, b};
+      cost_add = sum[COST_W] ? COST_MAX : sum[COST_W-1:0];
+    end
+  endfunction
+
+  // ===========================================================================
+  // MB decision
+  // ===========================================================================
+  reg  [COST_W-1:0] intra_cost;
+  reg  [       2:0] intra_type;
+  reg               choose_inter;
+  reg               choose_i4;
+
+  // Inter types sit below both intra types, so an inter tie wins
+  wire              inter_wins = inter_p_valid && (inter_p_cost <= intra_cost);
+
+  always @(posedge clk) begin
+    if (st_add) begin
+      mb_cost_i4  <= cost_add(i4_cost, inter_c_cost);
+      mb_cost_i16 <= cost_add(best16_cost, inter_c_cost);
+    end
+    // I_NxN sits below I_16x16 in the tie order
+    if (st_intra) begin
+      choose_i4  <= (mb_cost_i4 <= mb_cost_i16);
+      intra_cost <= (mb_cost_i4 <= mb_cost_i16) ? mb_cost_i4 : mb_cost_i16;
+      intra_type <= (mb_cost_i4 <= mb_cost_i16) ? TQ_MB_I4 : TQ_MB_I16;
+    end
+    if (st_choose) begin
+      choose_inter <= inter_wins;
+      win_cost     <= inter_wins ? inter_p_cost : intra_cost;
+      win_type     <= inter_wins ? inter_p_type : intra_type;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cost_mb_intra <= 1'b0;
+      mb_free       <= 8'd0;
+    end else begin
+      mb_free <= 8'd0;
+      if (st_choose) begin
+        cost_mb_intra <= !inter_wins;
+        if (inter_wins) begin
+          mb_free <= (8'd1 << best16_buf) | (8'd1 << i4_buf);
+        end else if (choose_i4) begin
+          mb_free <= 8'd1 << best16_buf;
+        end else begin
+          mb_free <= 8'd1 << i4_buf;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Record, write-back and handoff fields
+  // ===========================================================================
+  wire          win_i4 = !choose_inter && choose_i4;
+  wire          win_i16 = !choose_inter && !choose_i4;
+
+  reg     [3:0] luma_cbp;
+  reg           ac_any;
+  integer       k;
+
+  always @(*) begin
+    luma_cbp = 4'd0;
+    ac_any   = 1'b0;
+    for (k = 0; k < BLOCKS; k = k + 1) begin
+      // raster block k lies in 8x8 quadrant {k[3], k[1]}
+      if (i4_counts[NZ_W*k+:NZ_W] != {NZ_W{1'b0}}) luma_cbp[{k[3], k[1]}] = 1'b1;
+      if (best16_counts[NZ_W*k+:NZ_W] != {NZ_W{1'b0}}) ac_any = 1'b1;
+    end
+  end
+
+  wire [5:0] intra_cbp = {inter_c_cbp, win_i4 ? luma_cbp : {4{ac_any}}};
+  wire [5:0] win_cbp = choose_inter ? inter_p_cbp : intra_cbp;
+
+  wire [1:0] mv_shape = inter_p_type[1:0];
+
+  always @(posedge clk) begin
+    if (st_pick) begin
+      cost_h_qid  <= pre_s2_qid;
+      cost_h_i16  <= win_i16;
+      cost_h_lbuf <= choose_inter ? inter_p_lbuf : win_i4 ? i4_buf : best16_buf;
+      cost_h_cbuf <= choose_inter ? inter_p_cbuf : inter_c_buf;
+      cost_wb_lbuf <= choose_inter ? inter_p_lbuf : win_i4 ? i4_buf : best16_buf;
+      cost_wb_cbuf <= choose_inter ? inter_p_cbuf : inter_c_buf;
+
+      cost_h_hdr <= 128'd0;
+      cost_h_hdr[TQ_OH_KIND_LSB+:2] <= TQ_KIND_MB;
+      cost_h_hdr[TQ_OH_STREAM_LSB+:3] <= ws_stream;
+      cost_h_hdr[TQ_OH_TAG_LSB+:4] <= ws_tag;
+      cost_h_hdr[TQ_OH_MBX_LSB+:8] <= ws_mbx;
+      cost_h_hdr[TQ_OH_MBY_LSB+:8] <= ws_mby;
+      cost_h_hdr[TQ_OH_ID_LSB+:3] <= instance_id;
+      cost_h_hdr[TQ_OH_GEN_LSB+:8] <= ws_gen;
+      cost_h_hdr[TQ_RH_MBTYPE_LSB+:3] <= win_type;
+      cost_h_hdr[TQ_RH_QP_LSB+:6] <= ws_qp_y;
+      cost_h_hdr[TQ_RH_SLICE_BIT] <= ws_slice;
+      cost_h_hdr[TQ_RH_PTYPE_BIT] <= ws_ptype;
+      cost_h_hdr[TQ_RH_CBP_LSB+:6] <= win_cbp;
+      cost_h_hdr[TQ_RH_CMODE_LSB+:2] <= choose_inter ? 2'd0 : inter_c_mode;
+      cost_h_hdr[TQ_RH_I16M_LSB+:2] <= win_i16 ? best16_mode : 2'd0;
+      cost_h_hdr[TQ_RH_FLAGS_LSB+:7] <= pre_s2_flags;
+      cost_h_hdr[TQ_RH_CIDX_LSB+:2] <= choose_inter ? inter_p_cidx : 2'd0;
+      cost_h_hdr[TQ_RH_NCAND_LSB+:3] <= pre_s2_ncand;
+      cost_h_hdr[TQ_RH_COST_LSB+:32] <= win_cost;
+
+      cost_h_modes <= 128'd0;
+      cost_h_nz    <= 128'd0;
+      cost_h_mv    <= 128'd0;
+      cost_h_mvd   <= 128'd0;
+      for (k = 0; k < BLOCKS; k = k + 1) begin
+        if (win_i4) begin
+          cost_h_modes[4*k+:4] <= i4_modes_r[4*blk_raster(k[3:0])+:4];
+          cost_h_modes[64+k] <= i4_mpm_flags[blk_raster(k[3:0])];
+          cost_h_modes[80+3*k+:3] <= i4_rems[3*blk_raster(k[3:0])+:3];
+        end
+        cost_h_nz[NZ_W*k+:NZ_W] <= choose_inter ? inter_p_nz[NZ_W*blk_raster(
+            k[3:0]
+        )+:NZ_W] : win_i4 ? i4_counts[NZ_W*blk_raster(
+            k[3:0]
+        )+:NZ_W] : best16_counts[NZ_W*blk_raster(
+            k[3:0]
+        )+:NZ_W];
+      end
+      cost_h_nz[80+:40] <= choose_inter ? inter_p_c_nz : inter_c_nz;
+      if (choose_inter) begin
+        cost_h_mv[111:0]  <= inter_p_mv;
+        cost_h_mvd[119:0] <= inter_p_mvd;
+      end
+
+      for (k = 0; k < BLOCKS; k = k + 1) begin
+        cost_wb_i4mode[4*k+:4] <= win_i4 ? i4_modes_r[4*k+:4] : TQ_I4_DC;
+        cost_wb_nz[NZ_W*k+:NZ_W] <= choose_inter ? inter_p_nz[NZ_W*k+:NZ_W] :
+            win_i4 ? i4_counts[NZ_W*k+:NZ_W] : best16_counts[NZ_W*k+:NZ_W];
+        if (!choose_inter) begin
+          cost_wb_mv[TQ_MVP_W*k+:TQ_MVP_W] <= {TQ_MVP_W{1'b0}};
+        end else begin
+          case (mv_shape)
+            TQ_SHAPE_16X16: cost_wb_mv[TQ_MVP_W*k+:TQ_MVP_W] <= inter_p_mv[0+:TQ_MVP_W];
+            TQ_SHAPE_16X8: cost_wb_mv[TQ_MVP_W*k+:TQ_MVP_W] <= inter_p_mv[TQ_MVP_W*k[3]+:TQ_MVP_W];
+            TQ_SHAPE_8X16: cost_wb_mv[TQ_MVP_W*k+:TQ_MVP_W] <= inter_p_mv[TQ_MVP_W*k[1]+:TQ_MVP_W];
+            default:
+            cost_wb_mv[TQ_MVP_W*k+:TQ_MVP_W] <= inter_p_mv[TQ_MVP_W*{k[3], k[1]}+:TQ_MVP_W];
+          endcase
+        end
+      end
+      cost_wb_nz_cb <= choose_inter ? inter_p_c_nz[19:0] : inter_c_nz[19:0];
+      cost_wb_nz_cr <= choose_inter ? inter_p_c_nz[39:20] : inter_c_nz[39:20];
+      cost_wb_kind  <= choose_inter ? TQ_NK_INTER : win_i4 ? TQ_NK_I4 : TQ_NK_I16;
+    end
+  end
+
+endmodule
