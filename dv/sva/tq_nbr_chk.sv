@@ -1,0 +1,176 @@
+// =============================================================================
+// tq_nbr_chk.sv : bound assertions for the neighbor manager
+// =============================================================================
+
+module tq_nbr_chk #(
+    parameter int CTX_W = 972
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             pre_s1_start,
+    input logic             pre_s1_slot,
+    input logic [      1:0] nbr_fetch_done,
+    input logic             cost_mb_start,
+    input logic             cost_wb_valid,
+    input logic             nbr_wb_busy,
+    input logic [CTX_W-1:0] ctx,
+    input logic             avail_b,
+    input logic             avail_c,
+    input logic             avail_d,
+    input logic             fe_read_top,
+    input logic             fe_read_topright,
+    input logic             fe_read_topleft,
+    input logic             fe_slot_q,
+    input logic             fe_active_q,
+    input logic [      1:0] fetch_pend_q,
+    input logic             wb_read,
+    input logic             wb_write,
+    input logic             ram_free,
+    input logic             line_en,
+    input logic [      7:0] line_addr,
+    input logic [      7:0] wb_x_q
+);
+
+  // ---------------------------------------------------------------------------
+  // Stage-2 handshake
+  // ---------------------------------------------------------------------------
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) cost_mb_start |-> !nbr_wb_busy)
+  else $error("cost_mb_start while a write-back is busy");
+
+  a_wb_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) cost_wb_valid |-> !nbr_wb_busy)
+  else $error("write-back while the previous one is busy");
+
+  a_start_wb_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cost_mb_start && cost_wb_valid))
+  else $error("cost_mb_start and cost_wb_valid in one cycle");
+
+  // Context holds from one MB start to the next
+  a_ctx_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !cost_mb_start |-> $stable(ctx))
+  else $error("context changed between MB starts");
+
+  // ---------------------------------------------------------------------------
+  // Write-back sequence
+  // ---------------------------------------------------------------------------
+  a_wb_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cost_wb_valid |=> nbr_wb_busy [* 2] ##1 !nbr_wb_busy)
+  else $error("nbr_wb_busy does not cover the write-back");
+
+  // The old slot is read for the corner before the new one is written
+  a_wb_ram :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cost_wb_valid |=> (wb_read && line_en && line_addr == wb_x_q)
+      ##1 (wb_write && line_en && line_addr == wb_x_q))
+  else $error("write-back did not read then write its slot");
+
+  a_write_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_write |-> $past(
+      wb_read
+  ) && $past(
+      line_addr
+  ) == line_addr)
+  else $error("slot overwritten before the corner was saved");
+
+  // Fetch reads never meet a write-back access
+  a_fetch_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fe_read_top || fe_read_topright || fe_read_topleft) |-> ram_free)
+  else $error("fetch read while the write-back owns the stores");
+
+  // ---------------------------------------------------------------------------
+  // Fetch completion
+  // ---------------------------------------------------------------------------
+  a_start_slot_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pre_s1_start |-> !fetch_pend_q[pre_s1_slot] && !(fe_active_q && fe_slot_q == pre_s1_slot))
+  else $error("slot restarted while its fetch runs");
+
+  logic [1:0] need_b;
+  logic [1:0] need_c;
+  logic [1:0] need_d;
+  logic [1:0] seen_d;
+  logic [1:0] seen_b;
+  logic [1:0] seen_c;
+  logic [1:0] started;
+  logic [1:0] done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      need_b  <= '0;
+      need_d  <= '0;
+      seen_d  <= '0;
+      need_c  <= '0;
+      seen_b  <= '0;
+      seen_c  <= '0;
+      started <= '0;
+      done_q  <= '0;
+    end else begin
+      done_q <= nbr_fetch_done;
+      if (fe_read_top) seen_b[fe_slot_q] <= 1'b1;
+      if (fe_read_topright) seen_c[fe_slot_q] <= 1'b1;
+      if (fe_read_topleft) seen_d[fe_slot_q] <= 1'b1;
+      if (pre_s1_start) begin
+        need_b[pre_s1_slot]  <= avail_b;
+        need_c[pre_s1_slot]  <= avail_c;
+        need_d[pre_s1_slot]  <= avail_d;
+        seen_d[pre_s1_slot]  <= 1'b0;
+        seen_b[pre_s1_slot]  <= 1'b0;
+        seen_c[pre_s1_slot]  <= 1'b0;
+        started[pre_s1_slot] <= 1'b1;
+      end
+      for (int s = 0; s < 2; s++) begin
+        if (nbr_fetch_done[s] && !done_q[s]) begin
+          a_done_reads :
+          assert (started[s] && (seen_b[s] || !need_b[s]) && (seen_c[s] || !need_c[s]) &&
+                  (seen_d[s] || !need_d[s]))
+          else $error("fetch of slot %0d done before its reads", s);
+        end
+      end
+    end
+  end
+
+  a_done_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_s1_start |=> !nbr_fetch_done[$past(
+      pre_s1_slot
+  )])
+  else $error("nbr_fetch_done did not clear on pre_s1_start");
+
+  // The captured data of the last read arrives before the done flag
+  a_done_after_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_read_topleft |=> !nbr_fetch_done[fe_slot_q])
+  else $error("fetch done in the cycle its last read returns");
+
+endmodule
+
+bind tq_nbr tq_nbr_chk #(
+    .CTX_W(CTX_W)
+) u_tq_nbr_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .pre_s1_start    (pre_s1_start),
+    .pre_s1_slot     (pre_s1_slot),
+    .nbr_fetch_done  (nbr_fetch_done),
+    .cost_mb_start   (cost_mb_start),
+    .cost_wb_valid   (cost_wb_valid),
+    .nbr_wb_busy     (nbr_wb_busy),
+    .ctx             (ctx),
+    .avail_b         (avail_b),
+    .avail_c         (avail_c),
+    .avail_d         (avail_d),
+    .fe_read_top     (fe_read_top),
+    .fe_read_topright(fe_read_topright),
+    .fe_read_topleft (fe_read_topleft),
+    .fe_slot_q       (fe_slot_q),
+    .fe_active_q     (fe_active_q),
+    .fetch_pend_q    (fetch_pend_q),
+    .wb_read         (wb_read),
+    .wb_write        (wb_write),
+    .ram_free        (ram_free),
+    .line_en         (line_en),
+    .line_addr       (line_addr),
+    .wb_x_q          (wb_x_q)
+);

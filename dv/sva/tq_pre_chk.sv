@@ -1,0 +1,226 @@
+// =============================================================================
+// tq_pre_chk.sv : bound assertions for stage-1 ingest and the ring
+// =============================================================================
+
+module tq_pre_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         s_src_tvalid,
+    input logic         s_src_tready,
+    input logic [ 63:0] s_src_tdata,
+    input logic         s_src_tlast,
+    input logic         s_cand_tvalid,
+    input logic         s_cand_tready,
+    input logic [127:0] s_cand_tdata,
+    input logic         s_cand_tlast,
+    input logic         regs_dq_ready,
+    input logic         pre_desc_valid,
+    input logic         regs_rsp_valid,
+    input logic         regs_rsp_drop,
+    input logic         pre_dq_drop,
+    input logic         pre_s1_start,
+    input logic         pre_s1_slot,
+    input logic [  1:0] regs_ws_done,
+    input logic [  1:0] nbr_fetch_done,
+    input logic         pre_s2_valid,
+    input logic         pre_s2_slot,
+    input logic [  1:0] pre_s2_qid,
+    input logic [  2:0] pre_s2_ncand,
+    input logic [  6:0] pre_s2_flags,
+    input logic         cost_s2_release,
+    input logic         inter_cand_rd,
+    input logic         pre_ev_cand_ignored,
+    input logic         pre_ev_cand_missing,
+    input logic         pre_ev_cand_framing,
+    input logic         pre_ev_src_malformed,
+    input logic [  1:0] slot_used_q,
+    input logic [  1:0] slot_filled_q,
+    input logic [  1:0] slot_drain_q,
+    input logic         fill_ptr_q,
+    input logic         mb_resp_q,
+    input logic         mb_drop_q,
+    input logic         mb_finish,
+    input logic         body_pred,
+    input logic [  6:0] cand_addr_q,
+    input logic [  1:0] drain_done
+);
+
+  // ---------------------------------------------------------------------------
+  // Stream inputs
+  // ---------------------------------------------------------------------------
+  a_src_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_src_tvalid && !s_src_tready |=> s_src_tvalid && $stable(
+      s_src_tdata
+  ) && $stable(
+      s_src_tlast
+  ))
+  else $error("source stream dropped or changed a beat before it was taken");
+
+  a_cand_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_cand_tvalid && !s_cand_tready
+      |=> s_cand_tvalid && $stable(
+      s_cand_tdata
+  ) && $stable(
+      s_cand_tlast
+  ))
+  else $error("candidate stream dropped or changed a beat before it was taken");
+
+  // ---------------------------------------------------------------------------
+  // Descriptor resolution
+  // ---------------------------------------------------------------------------
+  a_desc_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pre_desc_valid |-> regs_dq_ready && !slot_used_q[fill_ptr_q])
+  else $error("descriptor accepted without a free slot and queue entry");
+
+  // Checked through the reset too, where the reset itself gates it
+  a_no_desc_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !pre_desc_valid)
+  else $error("descriptor passed to the queue in reset");
+
+  a_desc_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pre_desc_valid |-> s_src_tvalid && s_src_tready)
+  else $error("pre_desc_valid without a transfer");
+
+  a_rsp_timing :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_rsp_valid == $past(pre_desc_valid))
+  else $error("response not one cycle after the descriptor");
+
+  a_start_after_rsp :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_s1_start |-> $past(
+      regs_rsp_valid && !regs_rsp_drop
+  ))
+  else $error("pre_s1_start without a kept response");
+
+  a_drop_has_qid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pre_dq_drop |-> (drain_done != 2'b00) || (mb_resp_q && !mb_drop_q))
+  else $error("pre_dq_drop for an MB without a queue entry");
+
+  // ---------------------------------------------------------------------------
+  // Slot ring
+  // ---------------------------------------------------------------------------
+  a_slot_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pre_s1_start |-> !slot_used_q[pre_s1_slot] && !slot_filled_q[pre_s1_slot])
+  else $error("slot filled twice");
+
+  a_s2_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pre_s2_valid |-> slot_filled_q[pre_s2_slot] && slot_used_q[pre_s2_slot]
+      && regs_ws_done[pre_s2_slot] && nbr_fetch_done[pre_s2_slot] && !slot_drain_q[pre_s2_slot])
+  else $error("stage 2 offered a slot that is not full");
+
+  a_s2_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pre_s2_valid && !cost_s2_release |=> pre_s2_valid && $stable(
+      pre_s2_slot
+  ) && $stable(
+      pre_s2_qid
+  ) && $stable(
+      pre_s2_ncand
+  ) && $stable(
+      pre_s2_flags
+  ))
+  else $error("stage-2 slot changed before its release");
+
+  a_release_full :
+  assert property (@(posedge clk) disable iff (!rst_n) cost_s2_release |-> pre_s2_valid)
+  else $error("cost_s2_release without a stage-2 slot");
+
+  a_cand_read_full :
+  assert property (@(posedge clk) disable iff (!rst_n) inter_cand_rd |-> pre_s2_valid)
+  else $error("candidate read outside a stage-2 MB");
+
+  a_drain_after_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_done != 2'b00 |-> pre_dq_drop && (regs_ws_done & nbr_fetch_done & drain_done) == drain_done)
+  else $error("abandoned slot freed before its fetches ended");
+
+  a_drain_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_drain_q & slot_filled_q) == 2'b00)
+  else $error("abandoned slot marked full");
+
+  // ---------------------------------------------------------------------------
+  // Record fields and buffers
+  // ---------------------------------------------------------------------------
+  a_ncand :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pre_s2_valid |-> pre_s2_ncand <= 3'd4 && (pre_s2_ncand == 3'd0 || pre_s2_flags[1:0] == 2'b00))
+  else $error("candidate count and flags disagree");
+
+  a_cand_addr :
+  assert property (@(posedge clk) disable iff (!rst_n) body_pred |-> cand_addr_q < 7'd96)
+  else $error("candidate beat past the buffer");
+
+  a_event_once :
+  assert property (@(posedge clk) disable iff (!rst_n) mb_finish |=> !mb_finish)
+  else $error("MB finished twice");
+
+  a_event_single :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {pre_ev_cand_ignored, pre_ev_cand_missing, pre_ev_cand_framing}
+  ))
+  else $error("two candidate events at once");
+
+  // ---------------------------------------------------------------------------
+  // Coverage of the outcomes
+  // ---------------------------------------------------------------------------
+  c_malformed :
+  cover property (@(posedge clk) disable iff (!rst_n) pre_ev_src_malformed);
+  c_missing :
+  cover property (@(posedge clk) disable iff (!rst_n) pre_ev_cand_missing);
+  c_framing :
+  cover property (@(posedge clk) disable iff (!rst_n) pre_ev_cand_framing);
+  c_ignored :
+  cover property (@(posedge clk) disable iff (!rst_n) pre_ev_cand_ignored);
+  c_abandon :
+  cover property (@(posedge clk) disable iff (!rst_n) slot_drain_q != 2'b00);
+
+endmodule
+
+bind tq_pre tq_pre_chk u_tq_pre_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .s_src_tvalid        (s_src_tvalid),
+    .s_src_tready        (s_src_tready),
+    .s_src_tdata         (s_src_tdata),
+    .s_src_tlast         (s_src_tlast),
+    .s_cand_tvalid       (s_cand_tvalid),
+    .s_cand_tready       (s_cand_tready),
+    .s_cand_tdata        (s_cand_tdata),
+    .s_cand_tlast        (s_cand_tlast),
+    .regs_dq_ready       (regs_dq_ready),
+    .pre_desc_valid      (pre_desc_valid),
+    .regs_rsp_valid      (regs_rsp_valid),
+    .regs_rsp_drop       (regs_rsp_drop),
+    .pre_dq_drop         (pre_dq_drop),
+    .pre_s1_start        (pre_s1_start),
+    .pre_s1_slot         (pre_s1_slot),
+    .regs_ws_done        (regs_ws_done),
+    .nbr_fetch_done      (nbr_fetch_done),
+    .pre_s2_valid        (pre_s2_valid),
+    .pre_s2_slot         (pre_s2_slot),
+    .pre_s2_qid          (pre_s2_qid),
+    .pre_s2_ncand        (pre_s2_ncand),
+    .pre_s2_flags        (pre_s2_flags),
+    .cost_s2_release     (cost_s2_release),
+    .inter_cand_rd       (inter_cand_rd),
+    .pre_ev_cand_ignored (pre_ev_cand_ignored),
+    .pre_ev_cand_missing (pre_ev_cand_missing),
+    .pre_ev_cand_framing (pre_ev_cand_framing),
+    .pre_ev_src_malformed(pre_ev_src_malformed),
+    .slot_used_q         (slot_used_q),
+    .slot_filled_q       (slot_filled_q),
+    .slot_drain_q        (slot_drain_q),
+    .fill_ptr_q          (fill_ptr_q),
+    .mb_resp_q           (mb_resp_q),
+    .mb_drop_q           (mb_drop_q),
+    .mb_finish           (mb_finish),
+    .body_pred           (body_pred),
+    .cand_addr_q         (cand_addr_q),
+    .drain_done          (drain_done)
+);

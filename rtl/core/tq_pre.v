@@ -1,0 +1,628 @@
+// =============================================================================
+// tq_pre.v : source and candidate ingest, stage-1 slot ring
+// =============================================================================
+
+module tq_pre (
+    input wire clk,
+    input wire rst_n,
+
+    // Source stream
+    input  wire        s_src_tvalid,
+    output wire        s_src_tready,
+    input  wire [63:0] s_src_tdata,
+    input  wire        s_src_tlast,
+
+    // Candidate stream
+    input  wire         s_cand_tvalid,
+    output wire         s_cand_tready,
+    input  wire [127:0] s_cand_tdata,
+    input  wire         s_cand_tlast,
+
+    // Descriptor resolution
+    input  wire        regs_dq_ready,
+    output wire        pre_desc_valid,
+    output wire [ 2:0] pre_desc_stream,
+    output wire [ 3:0] pre_desc_tag,
+    output wire [ 7:0] pre_desc_mbx,
+    output wire [ 7:0] pre_desc_mby,
+    output wire        pre_desc_slice,
+    output wire [ 6:0] pre_desc_qpd,
+    input  wire        regs_rsp_valid,
+    input  wire        regs_rsp_drop,
+    input  wire [ 1:0] regs_rsp_qid,
+    input  wire [ 8:0] regs_rsp_width,
+    input  wire [ 7:0] regs_rsp_height,
+    input  wire        regs_rsp_ptype,
+    output wire        pre_dq_drop,
+    output wire [ 1:0] pre_dq_qid,
+    input  wire [31:0] regs_last_tag,
+    input  wire [ 7:0] regs_tag_valid,
+
+    // Slot ring
+    output wire         pre_s1_start,
+    output wire         pre_s1_slot,
+    output wire [  1:0] pre_s1_qid,
+    output wire [  7:0] pre_s1_mbx,
+    output wire [  7:0] pre_s1_mby,
+    output wire         pre_s1_slice,
+    output wire [  8:0] pre_s1_width,
+    output wire [  7:0] pre_s1_height,
+    input  wire [  1:0] regs_ws_done,
+    input  wire [  1:0] nbr_fetch_done,
+    output wire         pre_s2_valid,
+    output wire         pre_s2_slot,
+    output wire [  1:0] pre_s2_qid,
+    output wire [  2:0] pre_s2_ncand,
+    output wire [  6:0] pre_s2_flags,
+    output wire [455:0] pre_s2_cand_hdr,
+    input  wire         cost_s2_release,
+
+    // Buffer read ports
+    input  wire [  3:0] cost_src_blk,
+    output wire [127:0] pre_src_l,
+    input  wire [  4:0] inter_src_blk,
+    output wire [127:0] pre_src_x,
+    input  wire         inter_cand_rd,
+    input  wire [  1:0] inter_cand_idx,
+    input  wire [  4:0] inter_cand_beat,
+    output wire [127:0] pre_cand_data,
+
+    // Error events
+    output wire       pre_ev_cand_ignored,
+    output wire       pre_ev_cand_missing,
+    output wire       pre_ev_cand_framing,
+    output wire       pre_ev_src_malformed,
+    output wire [2:0] pre_ev_stream
+);
+
+  // Shared definitions, of which this unit uses a few
+  /* verilator lint_off UNUSEDPARAM */
+  `include "tq_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+  localparam integer SLOTS = 2;
+  localparam integer LUMA_BLOCKS = 16;
+  localparam integer CHROMA_BLOCKS = 8;
+  localparam integer ROW_W = 4 * TQ_PIX_BITS;  // one row of a 4x4 block
+  localparam integer PIX_BEATS = TQ_SRC_BEATS - 1;  // 48
+  localparam integer PRED_BEATS = TQ_CAND_BEATS - 1;  // 24
+  localparam integer CAND_DEPTH = TQ_MAX_CANDS * PRED_BEATS;  // 96
+  localparam integer CAND_AW = 7;
+  localparam integer COUNT_W = 3;
+  localparam [6:0] ROW_STEP = ROW_W[6:0];
+  localparam integer HDR_W = 4 * TQ_MVP_W + 2;  // {mvs, shape}
+  localparam integer HDR_MV_W = 4 * TQ_MVP_W;
+
+  localparam [5:0] LAST_PIX = PIX_BEATS[5:0] - 6'd1;
+  localparam [4:0] LAST_PRED = PRED_BEATS[4:0];
+
+  localparam [1:0] SRC_DESC = 2'd0;
+  localparam [1:0] SRC_PIX = 2'd1;
+  localparam [1:0] SRC_SKIP = 2'd2;
+  localparam [1:0] SRC_WAIT = 2'd3;
+
+  localparam [2:0] CAND_IDLE = 3'd0;
+  localparam [2:0] CAND_HEAD = 3'd1;
+  localparam [2:0] CAND_BODY = 3'd2;
+  localparam [2:0] CAND_STALE = 3'd3;
+  localparam [2:0] CAND_FLUSH = 3'd4;
+
+  localparam [2:0] MAX_CANDS = TQ_MAX_CANDS[2:0];
+
+  integer i;
+
+  // ---------------------------------------------------------------------------
+  // Slot ring
+  // ---------------------------------------------------------------------------
+  reg [SLOTS-1:0] slot_used_q;  // from pre_s1_start until release or drain
+  reg [SLOTS-1:0] slot_filled_q;  // source and candidates complete
+  reg [SLOTS-1:0] slot_drain_q;  // abandoned, waiting for the fetches
+  reg fill_ptr_q;
+  reg s2_ptr_q;
+  reg [1:0] slot_qid_q[0:SLOTS-1];
+  reg [2:0] slot_ncand_q[0:SLOTS-1];
+  reg [TQ_FLAG_W-1:0] slot_flags_q[0:SLOTS-1];
+
+  // ---------------------------------------------------------------------------
+  // MB being filled
+  // ---------------------------------------------------------------------------
+  reg [1:0] src_state_q;
+  reg [5:0] beat_q;
+  reg mb_resp_q;
+  reg mb_drop_q;
+  reg mb_bad_q;
+  reg mb_started_q;
+  reg [1:0] mb_qid_q;
+  reg [2:0] mb_stream_q;
+  reg [3:0] mb_tag_q;
+  reg [7:0] mb_x_q;
+  reg [7:0] mb_y_q;
+  reg mb_slice_q;
+  reg mb_ptype_q;
+  reg [2:0] mb_ncand_q;
+  reg [TQ_FLAG_W-1:0] mb_flags_q;
+
+  reg [2:0] cand_state_q;
+  reg [2:0] cand_count_q;
+  reg [1:0] cand_idx_q;
+  reg [4:0] cand_beat_q;
+  reg [CAND_AW-1:0] cand_addr_q;
+
+  // ---------------------------------------------------------------------------
+  // Source acceptance
+  // ---------------------------------------------------------------------------
+  // Gated with the reset as well, so that no descriptor reaches the queue while in reset
+  wire desc_ready = rst_n & (src_state_q == SRC_DESC) & ~slot_used_q[fill_ptr_q] & regs_dq_ready;
+  assign s_src_tready = desc_ready | (src_state_q == SRC_PIX) | (src_state_q == SRC_SKIP);
+
+  wire       src_beat = s_src_tvalid & s_src_tready;
+  wire       desc_take = src_beat & (src_state_q == SRC_DESC);
+  wire       pix_take = src_beat & (src_state_q == SRC_PIX);
+  wire       pix_last = (beat_q == LAST_PIX);
+  wire       pix_early = pix_take & s_src_tlast & ~pix_last;
+  wire       pix_unclosed = pix_take & ~s_src_tlast & pix_last;
+
+  // Descriptor fields
+  wire [7:0] desc_mbx = s_src_tdata[TQ_SD_MBX_LSB+:TQ_MBX_W];
+  wire [7:0] desc_mby = s_src_tdata[TQ_SD_MBY_LSB+:TQ_MBY_W];
+  wire       desc_origin = (desc_mbx == 8'd0) & (desc_mby == 8'd0);
+
+  assign pre_desc_valid  = desc_take;
+  assign pre_desc_stream = s_src_tdata[TQ_SD_STREAM_LSB+:TQ_STREAM_W];
+  assign pre_desc_tag    = s_src_tdata[TQ_SD_TAG_LSB+:TQ_TAG_W];
+  assign pre_desc_mbx    = desc_mbx;
+  assign pre_desc_mby    = desc_mby;
+  assign pre_desc_slice  = s_src_tdata[TQ_SD_SLICE_BIT] | desc_origin;
+  assign pre_desc_qpd    = s_src_tdata[TQ_SD_QPD_LSB+:TQ_QPD_W];
+
+  // Resolution of the MB being filled
+  wire resp_take = regs_rsp_valid & (src_state_q != SRC_DESC) & ~mb_resp_q;
+  wire resp_inside = ({1'b0, mb_x_q} < regs_rsp_width) & (mb_y_q < regs_rsp_height);
+  wire resp_keep = resp_take & ~regs_rsp_drop & resp_inside;
+
+  // ---------------------------------------------------------------------------
+  // Candidate pairing
+  // ---------------------------------------------------------------------------
+  wire [2:0] group_stream = s_cand_tdata[TQ_GH_STREAM_LSB+:TQ_STREAM_W];
+  wire [3:0] group_tag = s_cand_tdata[TQ_GH_TAG_LSB+:TQ_TAG_W];
+  wire [7:0] group_x = s_cand_tdata[TQ_GH_MBX_LSB+:TQ_MBX_W];
+  wire [7:0] group_y = s_cand_tdata[TQ_GH_MBY_LSB+:TQ_MBY_W];
+  wire [2:0] group_count = s_cand_tdata[TQ_GH_COUNT_LSB+:COUNT_W];
+
+  wire [3:0] group_latest = regs_last_tag[{group_stream, 2'b00}+:TQ_TAG_W];
+  wire [3:0] group_age = group_latest - group_tag;
+  wire group_same_pic = (group_stream == mb_stream_q) & (group_tag == mb_tag_q);
+  wire group_names_mb = group_same_pic & (group_x == mb_x_q) & (group_y == mb_y_q);
+  wire group_before = (group_y < mb_y_q) | ((group_y == mb_y_q) & (group_x < mb_x_q));
+  wire group_old_pic = regs_tag_valid[group_stream] & ~group_age[TQ_TAG_W-1];
+  wire group_stale = group_same_pic ? group_before : group_old_pic;
+
+  wire at_head = (cand_state_q == CAND_HEAD) & s_cand_tvalid;
+  wire head_bind = at_head & group_names_mb;
+  wire head_stale = at_head & ~group_names_mb & group_stale;
+  wire head_missing = at_head & ~group_names_mb & ~group_stale;
+
+  // Bound header outcomes, none for a dropped MB whose group is only discarded
+  wire bind_p = head_bind & mb_started_q & mb_ptype_q;
+  wire bind_i = head_bind & mb_started_q & ~mb_ptype_q;
+  wire missing = head_missing & mb_started_q;
+  wire bind_empty = (group_count == 3'd0) & s_cand_tlast;
+  wire bind_body = bind_p & (group_count != 3'd0) & (group_count <= MAX_CANDS) & ~s_cand_tlast;
+  wire bind_bad_p = bind_p & ~bind_body & ~bind_empty;
+  wire bind_ignored = bind_i & ~bind_empty;
+
+  // Candidate body
+  wire body_take = (cand_state_q == CAND_BODY) & s_cand_tvalid;
+  wire body_pred = body_take & (cand_beat_q != 5'd0);
+  wire body_end = (cand_idx_q == cand_count_q[1:0] - 2'd1) & (cand_beat_q == LAST_PRED);
+  wire body_early = body_take & s_cand_tlast & ~body_end;
+  wire body_unclosed = body_take & ~s_cand_tlast & body_end;
+  wire body_done = body_take & s_cand_tlast & body_end;
+
+  wire skip_take = s_cand_tvalid & ((cand_state_q == CAND_STALE) | (cand_state_q == CAND_FLUSH));
+
+  assign s_cand_tready = head_bind | head_stale | (cand_state_q == CAND_BODY) |
+      (cand_state_q == CAND_STALE) | (cand_state_q == CAND_FLUSH);
+
+  wire framing = bind_bad_p | body_early | body_unclosed;
+
+  // ---------------------------------------------------------------------------
+  // MB completion
+  // ---------------------------------------------------------------------------
+  wire slot_restart0 = pre_s1_start & ~pre_s1_slot;
+  wire slot_restart1 = pre_s1_start & pre_s1_slot;
+  wire [SLOTS-1:0] slot_restart = {slot_restart1, slot_restart0};
+  wire [SLOTS-1:0] drain_done = slot_drain_q & regs_ws_done & nbr_fetch_done & ~slot_restart;
+  wire             mb_finish = (src_state_q == SRC_WAIT) & mb_resp_q & (cand_state_q == CAND_IDLE) &
+      ~(|drain_done);
+  wire mb_good = ~mb_drop_q & ~mb_bad_q;
+
+  reg s1_start_q;
+  reg [1:0] s1_qid_q;
+  reg [8:0] s1_width_q;
+  reg [7:0] s1_height_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      src_state_q  <= SRC_DESC;
+      beat_q       <= 6'd0;
+      mb_resp_q    <= 1'b0;
+      mb_drop_q    <= 1'b0;
+      mb_bad_q     <= 1'b0;
+      mb_started_q <= 1'b0;
+      mb_qid_q     <= 2'd0;
+      mb_stream_q  <= 3'd0;
+      mb_tag_q     <= 4'd0;
+      mb_x_q       <= 8'd0;
+      mb_y_q       <= 8'd0;
+      mb_slice_q   <= 1'b0;
+      mb_ptype_q   <= 1'b0;
+      s1_start_q   <= 1'b0;
+      s1_qid_q     <= 2'd0;
+      s1_width_q   <= 9'd0;
+      s1_height_q  <= 8'd0;
+    end else begin
+      s1_start_q <= resp_keep;
+
+      // Source packet
+      case (src_state_q)
+        SRC_DESC: begin
+          if (desc_take) begin
+            src_state_q  <= s_src_tlast ? SRC_WAIT : SRC_PIX;
+            beat_q       <= 6'd0;
+            mb_resp_q    <= 1'b0;
+            mb_drop_q    <= 1'b0;
+            mb_bad_q     <= s_src_tlast;
+            mb_started_q <= 1'b0;
+            mb_stream_q  <= pre_desc_stream;
+            mb_tag_q     <= pre_desc_tag;
+            mb_x_q       <= desc_mbx;
+            mb_y_q       <= desc_mby;
+            mb_slice_q   <= pre_desc_slice;
+          end
+        end
+        SRC_PIX: begin
+          if (pix_take) begin
+            beat_q <= beat_q + 6'd1;
+            if (pix_early) begin
+              src_state_q <= SRC_WAIT;
+              mb_bad_q    <= 1'b1;
+            end else if (pix_unclosed) begin
+              src_state_q <= SRC_SKIP;
+              mb_bad_q    <= 1'b1;
+            end else if (pix_last) begin
+              src_state_q <= SRC_WAIT;
+            end
+          end
+        end
+        SRC_SKIP: begin
+          if (src_beat & s_src_tlast) begin
+            src_state_q <= SRC_WAIT;
+          end
+        end
+        default: begin
+          if (mb_finish) begin
+            src_state_q <= SRC_DESC;
+          end
+        end
+      endcase
+
+      // Response
+      if (resp_take) begin
+        mb_resp_q    <= 1'b1;
+        mb_drop_q    <= regs_rsp_drop;
+        mb_qid_q     <= regs_rsp_qid;
+        mb_ptype_q   <= regs_rsp_ptype;
+        mb_started_q <= resp_keep;
+        s1_qid_q     <= regs_rsp_qid;
+        s1_width_q   <= regs_rsp_width;
+        s1_height_q  <= regs_rsp_height;
+        if (~regs_rsp_drop & ~resp_inside) begin
+          mb_bad_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign pre_s1_start  = s1_start_q;
+  assign pre_s1_slot   = fill_ptr_q;
+  assign pre_s1_qid    = s1_qid_q;
+  assign pre_s1_mbx    = mb_x_q;
+  assign pre_s1_mby    = mb_y_q;
+  assign pre_s1_slice  = mb_slice_q;
+  assign pre_s1_width  = s1_width_q;
+  assign pre_s1_height = s1_height_q;
+
+  // ---------------------------------------------------------------------------
+  // Candidate state
+  // ---------------------------------------------------------------------------
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_state_q <= CAND_IDLE;
+      cand_count_q <= 3'd0;
+      cand_idx_q   <= 2'd0;
+      cand_beat_q  <= 5'd0;
+      cand_addr_q  <= {CAND_AW{1'b0}};
+      mb_ncand_q   <= 3'd0;
+      mb_flags_q   <= {TQ_FLAG_W{1'b0}};
+    end else begin
+      if (desc_take) begin
+        mb_ncand_q <= 3'd0;
+        mb_flags_q <= {TQ_FLAG_W{1'b0}};
+      end
+
+      case (cand_state_q)
+        CAND_IDLE: begin
+          if (resp_take) begin
+            cand_state_q <= CAND_HEAD;
+          end
+        end
+        CAND_HEAD: begin
+          if (head_missing) begin
+            cand_state_q               <= CAND_IDLE;
+            mb_flags_q[TQ_FLAG_NOCAND] <= 1'b1;
+          end else if (head_stale) begin
+            cand_state_q <= s_cand_tlast ? CAND_HEAD : CAND_STALE;
+          end else if (head_bind) begin
+            cand_count_q <= group_count;
+            cand_idx_q   <= 2'd0;
+            cand_beat_q  <= 5'd0;
+            cand_addr_q  <= {CAND_AW{1'b0}};
+            if (bind_body) begin
+              cand_state_q <= CAND_BODY;
+            end else begin
+              cand_state_q <= s_cand_tlast ? CAND_IDLE : CAND_FLUSH;
+            end
+            if (bind_bad_p) begin
+              mb_flags_q[TQ_FLAG_NOCAND] <= 1'b1;
+            end
+            if (bind_ignored) begin
+              mb_flags_q[TQ_FLAG_IGNORED] <= 1'b1;
+            end
+          end
+        end
+        CAND_BODY: begin
+          if (body_take) begin
+            if (body_pred) begin
+              cand_addr_q <= cand_addr_q + 1'b1;
+            end
+            if (cand_beat_q == LAST_PRED) begin
+              cand_beat_q <= 5'd0;
+              cand_idx_q  <= cand_idx_q + 2'd1;
+            end else begin
+              cand_beat_q <= cand_beat_q + 5'd1;
+            end
+            if (body_done) begin
+              cand_state_q <= CAND_IDLE;
+              mb_ncand_q   <= cand_count_q;
+            end else if (body_early) begin
+              cand_state_q               <= CAND_IDLE;
+              mb_flags_q[TQ_FLAG_NOCAND] <= 1'b1;
+            end else if (body_unclosed) begin
+              cand_state_q               <= CAND_FLUSH;
+              mb_flags_q[TQ_FLAG_NOCAND] <= 1'b1;
+            end
+          end
+        end
+        CAND_STALE: begin
+          if (skip_take & s_cand_tlast) begin
+            cand_state_q <= CAND_HEAD;
+          end
+        end
+        default: begin
+          if (skip_take & s_cand_tlast) begin
+            cand_state_q <= CAND_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ring bookkeeping
+  // ---------------------------------------------------------------------------
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_used_q   <= {SLOTS{1'b0}};
+      slot_filled_q <= {SLOTS{1'b0}};
+      slot_drain_q  <= {SLOTS{1'b0}};
+      fill_ptr_q    <= 1'b0;
+      s2_ptr_q      <= 1'b0;
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        slot_qid_q[i]   <= 2'd0;
+        slot_ncand_q[i] <= 3'd0;
+        slot_flags_q[i] <= {TQ_FLAG_W{1'b0}};
+      end
+    end else begin
+      if (s1_start_q) begin
+        slot_used_q[fill_ptr_q] <= 1'b1;
+      end
+
+      // Fill complete or abandoned
+      if (mb_finish & mb_started_q) begin
+        if (mb_good) begin
+          slot_filled_q[fill_ptr_q] <= 1'b1;
+          slot_qid_q[fill_ptr_q]    <= mb_qid_q;
+          slot_ncand_q[fill_ptr_q]  <= mb_ncand_q;
+          slot_flags_q[fill_ptr_q]  <= mb_flags_q;
+          fill_ptr_q                <= ~fill_ptr_q;
+        end else begin
+          slot_drain_q[fill_ptr_q] <= 1'b1;
+        end
+      end
+
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        if (drain_done[i]) begin
+          slot_drain_q[i] <= 1'b0;
+          slot_used_q[i]  <= 1'b0;
+        end
+      end
+
+      if (cost_s2_release) begin
+        slot_filled_q[s2_ptr_q] <= 1'b0;
+        slot_used_q[s2_ptr_q]   <= 1'b0;
+        s2_ptr_q                <= ~s2_ptr_q;
+      end
+    end
+  end
+
+  assign pre_s2_slot = s2_ptr_q;
+  assign pre_s2_valid = slot_filled_q[s2_ptr_q] & regs_ws_done[s2_ptr_q] & nbr_fetch_done[s2_ptr_q];
+  assign pre_s2_qid = slot_qid_q[s2_ptr_q];
+  assign pre_s2_ncand = slot_ncand_q[s2_ptr_q];
+  assign pre_s2_flags = slot_flags_q[s2_ptr_q];
+
+  // A started MB gives its entry back once the working-set fetch that reads it is over. No
+  // descriptor is taken while its slot drains, so the entry is still the one in mb_qid_q.
+  assign pre_dq_drop = (|drain_done) | (mb_finish & ~mb_good & ~mb_drop_q & ~mb_started_q);
+  assign pre_dq_qid = mb_qid_q;
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+  reg       ev_ignored_q;
+  reg       ev_missing_q;
+  reg       ev_framing_q;
+  reg       ev_malformed_q;
+  reg [2:0] ev_stream_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_ignored_q   <= 1'b0;
+      ev_missing_q   <= 1'b0;
+      ev_framing_q   <= 1'b0;
+      ev_malformed_q <= 1'b0;
+      ev_stream_q    <= 3'd0;
+    end else begin
+      ev_ignored_q   <= bind_ignored;
+      ev_missing_q   <= missing;
+      ev_framing_q   <= framing;
+      ev_malformed_q <= mb_finish & mb_bad_q;
+      ev_stream_q    <= mb_stream_q;
+    end
+  end
+
+  assign pre_ev_cand_ignored  = ev_ignored_q;
+  assign pre_ev_cand_missing  = ev_missing_q;
+  assign pre_ev_cand_framing  = ev_framing_q;
+  assign pre_ev_src_malformed = ev_malformed_q;
+  assign pre_ev_stream        = ev_stream_q;
+
+  // ---------------------------------------------------------------------------
+  // Source buffers
+  // ---------------------------------------------------------------------------
+  reg  [TQ_BLK_W-1:0] luma0_q                                          [  0:LUMA_BLOCKS-1];
+  reg  [TQ_BLK_W-1:0] luma1_q                                          [  0:LUMA_BLOCKS-1];
+  reg  [TQ_BLK_W-1:0] chroma0_q                                        [0:CHROMA_BLOCKS-1];
+  reg  [TQ_BLK_W-1:0] chroma1_q                                        [0:CHROMA_BLOCKS-1];
+
+  // Each pixel beat is one row of two horizontally adjacent blocks
+  wire                pix_chroma = beat_q[5];
+  wire [         3:0] luma_even = {beat_q[4:3], beat_q[0], 1'b0};
+  wire [         3:0] luma_odd = {beat_q[4:3], beat_q[0], 1'b1};
+  wire [         2:0] chroma_even = {beat_q[3:2], 1'b0};
+  wire [         2:0] chroma_odd = {beat_q[3:2], 1'b1};
+  wire [         1:0] blk_row = pix_chroma ? beat_q[1:0] : beat_q[2:1];
+  wire [         6:0] row_lsb = {5'd0, blk_row} * ROW_STEP;
+  wire [   ROW_W-1:0] row_even = s_src_tdata[0+:ROW_W];
+  wire [   ROW_W-1:0] row_odd = s_src_tdata[ROW_W+:ROW_W];
+
+  always @(posedge clk) begin
+    if (pix_take) begin
+      case ({
+        fill_ptr_q, pix_chroma
+      })
+        2'b00: begin
+          luma0_q[luma_even][row_lsb+:ROW_W] <= row_even;
+          luma0_q[luma_odd][row_lsb+:ROW_W]  <= row_odd;
+        end
+        2'b01: begin
+          chroma0_q[chroma_even][row_lsb+:ROW_W] <= row_even;
+          chroma0_q[chroma_odd][row_lsb+:ROW_W]  <= row_odd;
+        end
+        2'b10: begin
+          luma1_q[luma_even][row_lsb+:ROW_W] <= row_even;
+          luma1_q[luma_odd][row_lsb+:ROW_W]  <= row_odd;
+        end
+        default: begin
+          chroma1_q[chroma_even][row_lsb+:ROW_W] <= row_even;
+          chroma1_q[chroma_odd][row_lsb+:ROW_W]  <= row_odd;
+        end
+      endcase
+    end
+  end
+
+  // Reads for stage 2, blocks 24 to 31 alias the chroma blocks
+  wire [         3:0] x_luma = inter_src_blk[3:0];
+  wire [         2:0] x_chroma = inter_src_blk[2:0];
+  wire [TQ_BLK_W-1:0] src_l0 = luma0_q[cost_src_blk];
+  wire [TQ_BLK_W-1:0] src_l1 = luma1_q[cost_src_blk];
+  wire [TQ_BLK_W-1:0] src_x0 = inter_src_blk[4] ? chroma0_q[x_chroma] : luma0_q[x_luma];
+  wire [TQ_BLK_W-1:0] src_x1 = inter_src_blk[4] ? chroma1_q[x_chroma] : luma1_q[x_luma];
+
+  assign pre_src_l = s2_ptr_q ? src_l1 : src_l0;
+  assign pre_src_x = s2_ptr_q ? src_x1 : src_x0;
+
+  // ---------------------------------------------------------------------------
+  // Candidate headers and prediction buffers
+  // ---------------------------------------------------------------------------
+  reg [HDR_W-1:0] hdr_q[0:2*TQ_MAX_CANDS-1];
+
+  always @(posedge clk) begin
+    if (body_take & (cand_beat_q == 5'd0)) begin
+      hdr_q[{
+        fill_ptr_q, cand_idx_q
+      }] <= {
+        s_cand_tdata[TQ_CH_MV_LSB+:HDR_MV_W], s_cand_tdata[TQ_CH_SHAPE_LSB+:2]
+      };
+    end
+  end
+
+  assign pre_s2_cand_hdr = {
+    hdr_q[{s2_ptr_q, 2'd3}],
+    hdr_q[{s2_ptr_q, 2'd2}],
+    hdr_q[{s2_ptr_q, 2'd1}],
+    hdr_q[{s2_ptr_q, 2'd0}]
+  };
+
+  wire [CAND_AW-1:0] rd_addr = {1'b0, inter_cand_idx, 4'b0000} + {2'b00, inter_cand_idx, 3'b000} +
+      {2'b00, inter_cand_beat};
+  reg rd_slot_q;
+  wire [TQ_CAND_W-1:0] cand_rdata[0:SLOTS-1];
+
+  genvar s;
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_cand
+      localparam [0:0] SLOT = s;
+      wire wr_en = body_pred & (fill_ptr_q == SLOT);
+      wire rd_en = inter_cand_rd & (s2_ptr_q == SLOT) & ~wr_en;
+
+      tq_ram_sp #(
+          .DEPTH (CAND_DEPTH),
+          .WIDTH (TQ_CAND_W),
+          .ADDR_W(CAND_AW)
+      ) u_cand_ram (
+          .clk  (clk),
+          .en   (wr_en | rd_en),
+          .we   (wr_en),
+          .addr (wr_en ? cand_addr_q : rd_addr),
+          .wdata(s_cand_tdata),
+          .rdata(cand_rdata[s])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_slot_q <= 1'b0;
+    end else if (inter_cand_rd) begin
+      rd_slot_q <= s2_ptr_q;
+    end
+  end
+
+  assign pre_cand_data = cand_rdata[rd_slot_q];
+
+endmodule
