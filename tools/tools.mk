@@ -1,0 +1,16 @@
+# =============================================================================
+# tools.mk : commands of the team's simulator and synthesis tools
+# =============================================================================
+
+# Simulator: compile and run in one step
+SIM          ?= poppy sim
+SIM_ARGS     ?= --timescale 1ns/1ps
+SIM_TOP_OPT  ?= --top
+SIM_SEED_OPT ?= --seed
+# random initial state of every flop and memory in the design
+SIM_RANDINIT ?= --two-state=random:@SEED@ --two-state-module tq_top
+
+# Synthesis structural check: no latch, loop, undriven or multiply driven net
+ELAB_CMD     ?= gatesyn lint --top tq_top --rules chip --no-latches -f rtl/tq_top.f
+
+export SIM SIM_ARGS SIM_TOP_OPT SIM_SEED_OPT SIM_RANDINIT
