@@ -1,7 +1,9 @@
 // =============================================================================
 // tq_defs.vh : shared widths, fields and encodings
 // =============================================================================
-// Included inside module bodies. Every name is a localparam.
+// Included inside module bodies. Every name is a localparam. Each module uses
+// only part of them, so unused ones are not reported by lint.
+/* verilator lint_off UNUSEDPARAM */
 
 // -----------------------------------------------------------------------------
 // Picture, stream and identity
@@ -239,3 +241,5 @@ localparam integer TQ_TBL_LAST      = 'h1DC; // 20 words
 localparam integer TQ_TOKEN_ENTRIES = 340;   // 5 cat x 4 ctx x 17
 localparam integer TQ_LEVEL_ENTRIES = 80;    // 5 cat x 16
 localparam integer TQ_LAST_ENTRIES  = 80;    // 5 cat x 16
+
+/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,44 @@
+# =============================================================================
+# Makefile : lint, test and elaboration of Tambaqui-MD
+# =============================================================================
+
+include tools/tools.mk
+
+BUILD     ?= build
+RTL_F     := rtl/tq_top.f
+TB_F      := dv/tb/tb.f
+VERILATOR ?= verilator
+SLANG     ?= slang
+JOBS      ?= $(shell nproc)
+
+.PHONY: all lint test test-unit test-top test-vl elab perf clips clean
+
+all: lint test elab
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+lint:
+	$(VERILATOR) --lint-only -Wall rtl/lint/tq_lint.vlt -f $(RTL_F) --top-module tq_top
+	$(SLANG) -f $(RTL_F) --top tq_top -Wextra -Werror --quiet
+
+# -----------------------------------------------------------------------------
+# Simulation
+# -----------------------------------------------------------------------------
+clips:
+	bash dv/scripts/make_clips.sh $(BUILD)/clips
+
+test: clips
+	bash dv/scripts/run_tests.sh $(BUILD)/test $(BUILD)/clips $(JOBS)
+
+perf: clips
+	bash dv/scripts/run_tests.sh $(BUILD)/perf $(BUILD)/clips 1 perf
+
+# -----------------------------------------------------------------------------
+# Elaboration through synthesis
+# -----------------------------------------------------------------------------
+elab:
+	$(ELAB_CMD)
+
+clean:
+	rm -rf $(BUILD)
