@@ -1,0 +1,326 @@
+// =============================================================================
+// tq_ipred.v : luma and chroma intra predictor
+// =============================================================================
+
+module tq_ipred (
+    input  wire         clk,
+    input  wire         rst_n,
+    // context
+    input  wire         cost_mb_start,
+    input  wire [  3:0] nbr_avail,
+    input  wire [127:0] nbr_top_y,
+    input  wire [ 31:0] nbr_topright_y,
+    input  wire [  7:0] nbr_topleft_y,
+    input  wire [127:0] nbr_left_y,
+    input  wire [ 63:0] nbr_top_cb,
+    input  wire [ 63:0] nbr_top_cr,
+    input  wire [ 63:0] nbr_left_cb,
+    input  wire [ 63:0] nbr_left_cr,
+    input  wire [  7:0] nbr_topleft_cb,
+    input  wire [  7:0] nbr_topleft_cr,
+    output reg          ipred_ready,
+    // luma requests
+    input  wire         cost_ipl_valid,
+    input  wire         cost_ipl_i16,
+    input  wire [  3:0] cost_ipl_mode,
+    input  wire [  3:0] cost_ipl_blk,
+    output reg          ipred_l_valid,
+    output reg  [127:0] ipred_l_pred,
+    // committed I4 blocks
+    input  wire         cost_ip_commit,
+    input  wire [  3:0] cost_ip_commit_blk,
+    input  wire [127:0] cost_ip_commit_rec,
+    // chroma requests
+    input  wire         inter_ipc_valid,
+    input  wire [  1:0] inter_ipc_mode,
+    input  wire [  2:0] inter_ipc_blk,
+    output reg          ipred_c_valid,
+    output reg  [127:0] ipred_c_pred
+);
+
+  // The shared definitions are included whole, so most of them go unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "tq_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ---------------------------------------------------------------------------
+  // Widths
+  // ---------------------------------------------------------------------------
+  localparam integer TERM_W = 17;
+  localparam integer SETUP_N = 5;
+  localparam integer LUMA_SIZE = 16;
+  localparam integer CHROMA_SIZE = 8;
+  localparam integer LUMA_SCALE = 5;
+  localparam integer CHROMA_SCALE = 34;
+
+  // ---------------------------------------------------------------------------
+  // Per-MB setup pipeline
+  // ---------------------------------------------------------------------------
+  // A new cost_mb_start restarts the pipeline, so a setup still in flight for
+  // the previous MB never raises ipred_ready. Its late loads are harmless
+  // because the new setup overwrites every stage in order.
+  reg [SETUP_N-1:0] setup_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_valid <= {SETUP_N{1'b0}};
+      ipred_ready <= 1'b0;
+    end else if (cost_mb_start) begin
+      setup_valid <= {{(SETUP_N - 1) {1'b0}}, 1'b1};
+      ipred_ready <= 1'b0;
+    end else begin
+      setup_valid <= {setup_valid[SETUP_N-2:0], 1'b0};
+      if (setup_valid[SETUP_N-2]) begin
+        ipred_ready <= 1'b1;
+      end
+    end
+  end
+
+  wire                          load_p1 = cost_mb_start;
+  wire                          load_p2 = setup_valid[0];
+  wire                          load_p3 = setup_valid[1];
+  wire                          load_p4 = setup_valid[2];
+  wire                          load_p5 = setup_valid[3];
+
+  // ---------------------------------------------------------------------------
+  // DC values and plane terms
+  // ---------------------------------------------------------------------------
+  wire [                  39:0] top_sum_y;
+  wire [                  39:0] left_sum_y;
+  wire [                   7:0] dc_y;
+  wire [                  63:0] dc_c;
+  wire [  LUMA_SIZE*TERM_W-1:0] column_y;
+  wire [  LUMA_SIZE*TERM_W-1:0] row_y;
+  wire [CHROMA_SIZE*TERM_W-1:0] column_cb;
+  wire [CHROMA_SIZE*TERM_W-1:0] row_cb;
+  wire [CHROMA_SIZE*TERM_W-1:0] column_cr;
+  wire [CHROMA_SIZE*TERM_W-1:0] row_cr;
+
+  tq_ipred_dc u_dc (
+      .clk       (clk),
+      .load_p1   (load_p1),
+      .load_p2   (load_p2),
+      .load_p3   (load_p3),
+      .avail     (nbr_avail),
+      .top_y     (nbr_top_y),
+      .left_y    (nbr_left_y),
+      .top_cb    (nbr_top_cb),
+      .top_cr    (nbr_top_cr),
+      .left_cb   (nbr_left_cb),
+      .left_cr   (nbr_left_cr),
+      .top_sum_y (top_sum_y),
+      .left_sum_y(left_sum_y),
+      .dc_y      (dc_y),
+      .dc_c      (dc_c)
+  );
+
+  tq_ipred_plane #(
+      .SIZE  (LUMA_SIZE),
+      .SCALE (LUMA_SCALE),
+      .TERM_W(TERM_W)
+  ) u_plane_y (
+      .clk        (clk),
+      .load_p1    (load_p1),
+      .load_p2    (load_p2),
+      .load_p3    (load_p3),
+      .load_p4    (load_p4),
+      .load_p5    (load_p5),
+      .top        (nbr_top_y),
+      .left       (nbr_left_y),
+      .topleft    (nbr_topleft_y),
+      .column_term(column_y),
+      .row_base   (row_y)
+  );
+
+  tq_ipred_plane #(
+      .SIZE  (CHROMA_SIZE),
+      .SCALE (CHROMA_SCALE),
+      .TERM_W(TERM_W)
+  ) u_plane_cb (
+      .clk        (clk),
+      .load_p1    (load_p1),
+      .load_p2    (load_p2),
+      .load_p3    (load_p3),
+      .load_p4    (load_p4),
+      .load_p5    (load_p5),
+      .top        (nbr_top_cb),
+      .left       (nbr_left_cb),
+      .topleft    (nbr_topleft_cb),
+      .column_term(column_cb),
+      .row_base   (row_cb)
+  );
+
+  tq_ipred_plane #(
+      .SIZE  (CHROMA_SIZE),
+      .SCALE (CHROMA_SCALE),
+      .TERM_W(TERM_W)
+  ) u_plane_cr (
+      .clk        (clk),
+      .load_p1    (load_p1),
+      .load_p2    (load_p2),
+      .load_p3    (load_p3),
+      .load_p4    (load_p4),
+      .load_p5    (load_p5),
+      .top        (nbr_top_cr),
+      .left       (nbr_left_cr),
+      .topleft    (nbr_topleft_cr),
+      .column_term(column_cr),
+      .row_base   (row_cr)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Plane sample: (row base + column term) >> 5, clipped to 0..255
+  // ---------------------------------------------------------------------------
+  function [7:0] plane_pixel;
+    input [TERM_W-1:0] row_base;
+    input [TERM_W-1:0] column_term;
+    reg [TERM_W-1:0] total;
+    begin
+      total = row_base + column_term;
+      if (total[TERM_W-1]) begin
+        plane_pixel = 8'd0;
+      end else if (|total[TERM_W-2:13]) begin
+        plane_pixel = 8'd255;
+      end else begin
+        plane_pixel = total[12:5];
+      end
+    end
+  endfunction
+
+  // Four consecutive terms starting at column or row 4 x index
+  function [4*TERM_W-1:0] pick_terms;
+    input [LUMA_SIZE*TERM_W-1:0] terms;
+    input [1:0] index;
+    begin
+      case (index)
+        2'd0: pick_terms = terms[0*4*TERM_W+:4*TERM_W];
+        2'd1: pick_terms = terms[1*4*TERM_W+:4*TERM_W];
+        2'd2: pick_terms = terms[2*4*TERM_W+:4*TERM_W];
+        default: pick_terms = terms[3*4*TERM_W+:4*TERM_W];
+      endcase
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Luma 4x4
+  // ---------------------------------------------------------------------------
+  wire [TQ_BLK_W-1:0] i4_pred;
+
+  tq_ipred_i4 u_i4 (
+      .clk       (clk),
+      .commit    (cost_ip_commit),
+      .commit_blk(cost_ip_commit_blk),
+      .commit_rec(cost_ip_commit_rec),
+      .avail     (nbr_avail),
+      .top_y     (nbr_top_y),
+      .topright_y(nbr_topright_y),
+      .topleft_y (nbr_topleft_y),
+      .left_y    (nbr_left_y),
+      .top_sum_y (top_sum_y),
+      .left_sum_y(left_sum_y),
+      .mode      (cost_ipl_mode),
+      .blk       (cost_ipl_blk),
+      .pred      (i4_pred)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Luma 16x16, one 4x4 block of it
+  // ---------------------------------------------------------------------------
+  wire    [         1:0] luma_x = {cost_ipl_blk[2], cost_ipl_blk[0]};
+  wire    [         1:0] luma_y = {cost_ipl_blk[3], cost_ipl_blk[1]};
+  wire    [        31:0] luma_top = nbr_top_y[{luma_x, 5'd0}+:32];
+  wire    [        31:0] luma_left = nbr_left_y[{luma_y, 5'd0}+:32];
+  wire    [4*TERM_W-1:0] luma_column = pick_terms(column_y, luma_x);
+  wire    [4*TERM_W-1:0] luma_row = pick_terms(row_y, luma_y);
+
+  reg     [TQ_BLK_W-1:0] i16_pred;
+
+  integer                i;
+  integer                j;
+  always @* begin
+    for (j = 0; j < 4; j = j + 1) begin
+      for (i = 0; i < 4; i = i + 1) begin
+        case (cost_ipl_mode[1:0])
+          TQ_I16_V: i16_pred[8*(4*j+i)+:8] = luma_top[8*i+:8];
+          TQ_I16_H: i16_pred[8*(4*j+i)+:8] = luma_left[8*j+:8];
+          TQ_I16_DC: i16_pred[8*(4*j+i)+:8] = dc_y;
+          // plane
+          default:
+          i16_pred[8*(4*j+i)+:8] =
+              plane_pixel(luma_row[TERM_W*j+:TERM_W], luma_column[TERM_W*i+:TERM_W]);
+        endcase
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Luma output
+  // ---------------------------------------------------------------------------
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ipred_l_valid <= 1'b0;
+    end else begin
+      ipred_l_valid <= cost_ipl_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cost_ipl_valid) begin
+      ipred_l_pred <= cost_ipl_i16 ? i16_pred : i4_pred;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Chroma, one 4x4 block of Cb or Cr
+  // ---------------------------------------------------------------------------
+  wire chroma_cr = inter_ipc_blk[2];
+  wire chroma_x = inter_ipc_blk[0];
+  wire chroma_y = inter_ipc_blk[1];
+  wire [63:0] chroma_top_line = chroma_cr ? nbr_top_cr : nbr_top_cb;
+  wire [63:0] chroma_left_line = chroma_cr ? nbr_left_cr : nbr_left_cb;
+  wire [8*TERM_W-1:0] chroma_column_line = chroma_cr ? column_cr : column_cb;
+  wire [8*TERM_W-1:0] chroma_row_line = chroma_cr ? row_cr : row_cb;
+  wire [31:0] chroma_top = chroma_top_line[{chroma_x, 5'd0}+:32];
+  wire [31:0] chroma_left = chroma_left_line[{chroma_y, 5'd0}+:32];
+  wire [4*TERM_W-1:0] chroma_column = chroma_x ? chroma_column_line[4*TERM_W+:4*TERM_W] : chroma_column_line[0+:4*TERM_W];
+  wire [4*TERM_W-1:0] chroma_row = chroma_y ? chroma_row_line[4*TERM_W+:4*TERM_W] : chroma_row_line[0+:4*TERM_W];
+  wire [7:0] chroma_dc = dc_c[{inter_ipc_blk, 3'd0}+:8];
+
+  reg [TQ_BLK_W-1:0] chroma_pred;
+
+  integer cx;
+  integer cy;
+  always @* begin
+    for (cy = 0; cy < 4; cy = cy + 1) begin
+      for (cx = 0; cx < 4; cx = cx + 1) begin
+        case (inter_ipc_mode)
+          TQ_CH_DC: chroma_pred[8*(4*cy+cx)+:8] = chroma_dc;
+          TQ_CH_H: chroma_pred[8*(4*cy+cx)+:8] = chroma_left[8*cy+:8];
+          TQ_CH_V: chroma_pred[8*(4*cy+cx)+:8] = chroma_top[8*cx+:8];
+          // plane
+          default:
+          chroma_pred[8*(4*cy+cx)+:8] =
+              plane_pixel(chroma_row[TERM_W*cy+:TERM_W], chroma_column[TERM_W*cx+:TERM_W]);
+        endcase
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Chroma output
+  // ---------------------------------------------------------------------------
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ipred_c_valid <= 1'b0;
+    end else begin
+      ipred_c_valid <= inter_ipc_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (inter_ipc_valid) begin
+      ipred_c_pred <= chroma_pred;
+    end
+  end
+
+endmodule

@@ -1,0 +1,189 @@
+// =============================================================================
+// tq_ipred_plane.v : plane prediction terms of one component
+// =============================================================================
+
+module tq_ipred_plane #(
+    parameter integer SIZE   = 16,
+    parameter integer SCALE  = 5,
+    parameter integer TERM_W = 17
+) (
+    input  wire                   clk,
+    input  wire                   load_p1,
+    input  wire                   load_p2,
+    input  wire                   load_p3,
+    input  wire                   load_p4,
+    input  wire                   load_p5,
+    input  wire [     SIZE*8-1:0] top,
+    input  wire [     SIZE*8-1:0] left,
+    input  wire [            7:0] topleft,
+    output wire [SIZE*TERM_W-1:0] column_term,
+    output wire [SIZE*TERM_W-1:0] row_base
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths and constants
+  // ---------------------------------------------------------------------------
+  localparam integer HALF = SIZE / 2;
+  localparam integer PAIRS = HALF / 2;
+  localparam integer CENTER = HALF - 1;
+  localparam integer DIFF_W = 9;
+  localparam integer PAIR_W = 16;
+  localparam integer GRAD_W = 16;
+  localparam integer SCALED_W = 20;
+  localparam integer SLOPE_W = 14;
+  localparam integer CORNER_W = 10;
+  localparam integer ROUND_SH = 6;
+
+  localparam signed [SCALED_W-1:0] SCALE_K = SCALE[SCALED_W-1:0];
+  localparam signed [SCALED_W-1:0] ROUND_K = 32;
+
+  // ---------------------------------------------------------------------------
+  // Edge samples, index -1 is the corner
+  // ---------------------------------------------------------------------------
+  function [7:0] sample_at;
+    input [SIZE*8-1:0] line;
+    input [7:0] corner;
+    input integer index;
+    begin
+      if (index < 0) begin
+        sample_at = corner;
+      end else begin
+        sample_at = line[8*index+:8];
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: differences across the center and corner sum
+  // ---------------------------------------------------------------------------
+  reg signed [  DIFF_W-1:0] diff_h_p1 [0:HALF-1];
+  reg signed [  DIFF_W-1:0] diff_v_p1 [0:HALF-1];
+  reg        [CORNER_W-1:0] corner_p1;
+
+  genvar k;
+  generate
+    for (k = 0; k < HALF; k = k + 1) begin : g_diff
+      wire [7:0] top_far = sample_at(top, topleft, HALF + k);
+      wire [7:0] top_near = sample_at(top, topleft, HALF - 2 - k);
+      wire [7:0] left_far = sample_at(left, topleft, HALF + k);
+      wire [7:0] left_near = sample_at(left, topleft, HALF - 2 - k);
+
+      always @(posedge clk) begin
+        if (load_p1) begin
+          diff_h_p1[k] <= $signed({1'b0, top_far} - {1'b0, top_near});
+          diff_v_p1[k] <= $signed({1'b0, left_far} - {1'b0, left_near});
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (load_p1) begin
+      corner_p1 <= {2'b00, top[8*(SIZE-1)+:8]} + {2'b00, left[8*(SIZE-1)+:8]} + 10'd1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: weighted pairs
+  // ---------------------------------------------------------------------------
+  reg signed [  PAIR_W-1:0] pair_h_p2 [0:PAIRS-1];
+  reg signed [  PAIR_W-1:0] pair_v_p2 [0:PAIRS-1];
+  reg        [CORNER_W-1:0] corner_p2;
+
+  generate
+    for (k = 0; k < PAIRS; k = k + 1) begin : g_pair
+      localparam signed [PAIR_W-1:0] WEIGHT_LO = 2 * k + 1;
+      localparam signed [PAIR_W-1:0] WEIGHT_HI = 2 * k + 2;
+
+      always @(posedge clk) begin
+        if (load_p2) begin
+          pair_h_p2[k] <= diff_h_p1[2*k] * WEIGHT_LO + diff_h_p1[2*k+1] * WEIGHT_HI;
+          pair_v_p2[k] <= diff_v_p1[2*k] * WEIGHT_LO + diff_v_p1[2*k+1] * WEIGHT_HI;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (load_p2) begin
+      corner_p2 <= corner_p1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: gradients H and V
+  // ---------------------------------------------------------------------------
+  reg signed [  GRAD_W-1:0] grad_h_p3;
+  reg signed [  GRAD_W-1:0] grad_v_p3;
+  reg        [CORNER_W-1:0] corner_p3;
+
+  reg signed [  GRAD_W-1:0] grad_h;
+  reg signed [  GRAD_W-1:0] grad_v;
+
+  integer                   p;
+  always @* begin
+    grad_h = {GRAD_W{1'b0}};
+    grad_v = {GRAD_W{1'b0}};
+    for (p = 0; p < PAIRS; p = p + 1) begin
+      grad_h = grad_h + pair_h_p2[p];
+      grad_v = grad_v + pair_v_p2[p];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load_p3) begin
+      grad_h_p3 <= grad_h;
+      grad_v_p3 <= grad_v;
+      corner_p3 <= corner_p2;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: slopes b and c
+  // ---------------------------------------------------------------------------
+  reg signed  [ SLOPE_W-1:0] slope_b_p4;
+  reg signed  [ SLOPE_W-1:0] slope_c_p4;
+  reg         [CORNER_W-1:0] corner_p4;
+
+  // The rounding shift drops the low bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SCALED_W-1:0] scaled_h = grad_h_p3 * SCALE_K + ROUND_K;
+  wire signed [SCALED_W-1:0] scaled_v = grad_v_p3 * SCALE_K + ROUND_K;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (load_p4) begin
+      slope_b_p4 <= $signed(scaled_h[ROUND_SH+:SLOPE_W]);
+      slope_c_p4 <= $signed(scaled_v[ROUND_SH+:SLOPE_W]);
+      corner_p4  <= corner_p3;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 5: column terms b(x-CENTER) and row bases a+16+c(y-CENTER)
+  // ---------------------------------------------------------------------------
+  reg [SIZE*TERM_W-1:0] column_term_p5;
+  reg [SIZE*TERM_W-1:0] row_base_p5;
+
+  wire signed [TERM_W-1:0] offset_a = $signed(
+      {{(TERM_W - CORNER_W - 4) {1'b0}}, corner_p4, 4'b0000}
+  );
+
+  generate
+    for (k = 0; k < SIZE; k = k + 1) begin : g_term
+      localparam integer OFFSET = k - CENTER;
+      localparam signed [TERM_W-1:0] DISTANCE = $signed(OFFSET[TERM_W-1:0]);
+
+      always @(posedge clk) begin
+        if (load_p5) begin
+          column_term_p5[TERM_W*k+:TERM_W] <= $unsigned(slope_b_p4 * DISTANCE);
+          row_base_p5[TERM_W*k+:TERM_W]    <= $unsigned(offset_a + slope_c_p4 * DISTANCE);
+        end
+      end
+    end
+  endgenerate
+
+  assign column_term = column_term_p5;
+  assign row_base    = row_base_p5;
+
+endmodule
