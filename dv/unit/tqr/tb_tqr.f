@@ -1,0 +1,10 @@
++incdir+rtl/include
++incdir+dv/model
+rtl/core/tq_tqr_fwd.v
+rtl/core/tq_tqr_inv.v
+rtl/core/tq_tqr_dc.v
+rtl/core/tq_tqr_store.v
+rtl/core/tq_tqr.v
+dv/sva/tq_tqr_chk.sv
+dv/model/tq_model_pkg.sv
+dv/unit/tqr/tb_tqr.sv
