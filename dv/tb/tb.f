@@ -1,0 +1,17 @@
+-f rtl/tq_top.f
++incdir+dv/model
++incdir+dv/tb
+dv/model/tq_model_pkg.sv
+dv/tb/tq_tb_if.sv
+dv/tb/tq_tb_pkg.sv
+dv/sva/tq_regs_chk.sv
+dv/sva/tq_pre_chk.sv
+dv/sva/tq_nbr_chk.sv
+dv/sva/tq_ipred_chk.sv
+dv/sva/tq_tqr_chk.sv
+dv/sva/tq_cost_chk.sv
+dv/sva/tq_inter_chk.sv
+dv/sva/tq_pool_chk.sv
+dv/sva/tq_out_chk.sv
+dv/sva/tq_top_chk.sv
+dv/tb/tb_top.sv

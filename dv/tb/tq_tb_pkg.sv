@@ -1,0 +1,26 @@
+// =============================================================================
+// tq_tb_pkg.sv : top-level testbench classes
+// =============================================================================
+
+package tq_tb_pkg;
+
+  import tq_model_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Flag positions (interface Tables 6 and 13)
+  // ---------------------------------------------------------------------------
+  localparam int TB_FLAG_IGNORED = 1;
+  localparam int TB_ERR_CAND_IGNORED = 0;
+  localparam int TB_ERR_ABORT_IGNORED = 5;
+  localparam int TB_ERR_MB_DROPPED = 4;
+  localparam int TB_ERR_WRITE_REJECT = 6;
+  localparam int TB_ERR_BAD_ADDRESS = 7;
+  localparam int TB_ERR_COMMIT_IGNORED = 8;
+
+  `include "tq_tb_stim.svh"
+  `include "tq_tb_agents.svh"
+  `include "tq_tb_sb.svh"
+  `include "tq_tb_env.svh"
+  `include "tq_tb_tests.svh"
+
+endpackage

@@ -1,0 +1,816 @@
+// =============================================================================
+// tq_tb_sb.svh : bank and generation mirror, output scoreboard
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Address decode of the register map
+// -----------------------------------------------------------------------------
+typedef enum int {
+  AC_RW,
+  AC_RO,
+  AC_WO,
+  AC_W1C,
+  AC_UNMAPPED,
+  AC_S_CTRL,
+  AC_S_COMMIT,
+  AC_S_STATUS,
+  AC_S_ERR,
+  AC_BANK_SCALAR,
+  AC_TABLE
+} tq_addr_class_e;
+
+class tq_regmap;
+  static function tq_addr_class_e decode(bit [16:0] addr, output int index, output int word);
+    index = 0;
+    word  = 0;
+    if (addr[1:0] != 2'b00) return AC_UNMAPPED;
+    if (addr >= 17'h10000 && addr < 17'h18000) begin
+      index = (addr - 17'h10000) / 17'h800;
+      word  = ((addr - 17'h10000) % 17'h800) / 4;
+      return AC_TABLE;
+    end
+    if (addr >= 17'h01000 && addr < 17'h01400) begin
+      index = (addr - 17'h01000) / 17'h40;
+      word  = ((addr - 17'h01000) % 17'h40) / 4;
+      return (word <= 8) ? AC_BANK_SCALAR : AC_UNMAPPED;
+    end
+    if (addr >= 17'h00100 && addr < 17'h00200) begin
+      index = (addr - 17'h00100) / 17'h20;
+      case ((addr - 17'h00100) % 17'h20)
+        'h00: return AC_S_CTRL;
+        'h04: return AC_S_COMMIT;
+        'h08: return AC_S_STATUS;
+        'h0C: return AC_S_ERR;
+        default: return AC_UNMAPPED;
+      endcase
+    end
+    case (addr)
+      17'h00000, 17'h00004, 17'h00008: return AC_RO;
+      17'h0000C: return AC_W1C;
+      17'h00010: return AC_RW;
+      17'h00014, 17'h00030: return AC_WO;
+      17'h00020, 17'h00024, 17'h00028, 17'h0002C: return AC_RO;
+      default: return AC_UNMAPPED;
+    endcase
+  endfunction
+
+  static function bit [16:0] stream_reg(int stream, int offset);
+    return 17'h00100 + 17'(32 * stream + offset);
+  endfunction
+
+  static function bit [16:0] bank_reg(int bank, int word);
+    return 17'h01000 + 17'(64 * bank + 4 * word);
+  endfunction
+
+  static function bit [16:0] table_word(int bank, int word);
+    return 17'h10000 + 17'(2048 * bank + 4 * word);
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Record decode for reports
+// -----------------------------------------------------------------------------
+class tq_decode;
+  static function string header(bit [127:0] h);
+    return $sformatf(
+        "kind %0d stream %0d tag %0d mb (%0d,%0d) id %0d gen %0d type %0d qp %0d slice %0d ptype %0d cbp 0x%02h cmode %0d i16 %0d flags 0x%02h cidx %0d ncand %0d cost %0d",
+        h[1:0],
+        h[4:2],
+        h[8:5],
+        h[16:9],
+        h[24:17],
+        h[27:25],
+        h[35:28],
+        h[38:36],
+        h[44:39],
+        h[45],
+        h[46],
+        h[52:47],
+        h[54:53],
+        h[56:55],
+        h[63:57],
+        h[65:64],
+        h[68:66],
+        h[103:72]
+    );
+  endfunction
+
+  static function string rec_beat_name(int beat);
+    if (beat == 0) return "header";
+    if (beat == 1) return "I4 modes, MPM flags, rem modes";
+    if (beat == 2) return "total_coeff";
+    if (beat == 3) return "MVs";
+    if (beat == 4) return "MVDs";
+    if (beat <= 6) return $sformatf("luma DC levels %0d-%0d", 8 * (beat - 5), 8 * (beat - 5) + 7);
+    if (beat <= 38) return $sformatf("luma block %0d half %0d", (beat - 7) / 2, (beat - 7) % 2);
+    if (beat == 39) return "chroma DC";
+    if (beat <= 47) return $sformatf("Cb block %0d half %0d", (beat - 40) / 2, (beat - 40) % 2);
+    return $sformatf("Cr block %0d half %0d", (beat - 48) / 2, (beat - 48) % 2);
+  endfunction
+
+  static function string pix_beat_name(int beat);
+    if (beat == 0) return "header";
+    if (beat <= 16) return $sformatf("luma row %0d", beat - 1);
+    if (beat <= 20) return $sformatf("Cb rows %0d-%0d", 2 * (beat - 17), 2 * (beat - 17) + 1);
+    return $sformatf("Cr rows %0d-%0d", 2 * (beat - 21), 2 * (beat - 21) + 1);
+  endfunction
+
+  // 16-bit levels of a beat, first in bits 15:0
+  static function string levels(bit [127:0] b);
+    string s = "";
+    for (int i = 0; i < 8; i++) s = {s, $sformatf(" %0d", $signed(b[16*i+:16]))};
+    return s;
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Per-MB entry and per-stream mirror
+// -----------------------------------------------------------------------------
+class tq_sb_entry;
+  tq_mb_in  mb;
+  int       stream;
+  int       tag;
+  int       bank;
+  int       gen;
+  tq_mb_out exp;
+  bit       rec_done;
+  bit       pix_done;
+endclass
+
+class tq_stream_mirror;
+  int     active_bank;
+  int     shadow_bank;
+  bit     active_valid;
+  bit     pending;
+  int     gen;
+  bit     enable;
+  bit     sampled_enable;
+  bit     pic_started;
+  int     tag;
+  int     dropped;
+  bit     reject_seen;
+  bit     ignored_seen;
+  int     open_tags[$];
+  bit     open_unknown;  // a dropped picture started, whose end is not defined
+  longint changed;  // cycle of the last mirrored change
+
+  function new(int stream);
+    active_bank = 2 * stream + 1;
+    shadow_bank = 2 * stream;
+    changed     = -100;
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Scoreboard
+// -----------------------------------------------------------------------------
+class tq_scoreboard;
+  virtual tq_apb_if           apb_vif;
+  virtual tq_axis_tx_if #(64) src_vif;
+  virtual tq_sys_if           sys;
+  tq_stream_driver #(64)      src_drv;
+  tq_model                    model;
+  int                         instance_id;
+
+  tq_stream_mirror st[8];
+  tq_bank_cfg      bank_cfg[16];
+  bit [31:0]       bank_scalar[16][9];
+  bit [31:0]       bank_table[16][512];
+  int              bank_inflight[16];
+  longint          bank_free[16];
+
+  tq_sb_entry cur_src;
+  int         src_beat;
+  tq_sb_entry rec_q[$];
+  tq_sb_entry pix_q[$];
+
+  int     pic_gen[int];  // stream x 16 + tag
+  longint last_progress;
+  longint mbs_accepted;
+  longint mbs_dropped;
+  longint recs_checked;
+  longint pix_checked;
+
+  // sticky flags that an event has set and no clear has removed since
+  bit [8:0] err_must;
+  bit       ignored_sent;  // candidates sent with an I-picture MB
+  longint   err_must_cycle[9];
+
+  // observations for the tests
+  int         starts_gen[$];  // generation of every picture start
+  tq_sb_entry last_desc;
+  int         races_commit;
+  int         races_ctrl;
+  int         mb_types[8];
+  int         qp_seen[64];
+  int         i16_plane;
+  int         chroma_plane;
+
+  // accepted aborts, by stream x 16 + tag
+  int         abort_gen[int];
+  bit         rec_marker_seen[int];
+  bit         pix_marker_seen[int];
+  int         rec_done_count[int];
+  int         pix_done_count[int];
+  int         aborts_ignored;
+  bit         abort_ignored_sent;
+
+  function new(virtual tq_apb_if apb_vif, virtual tq_axis_tx_if #(64) src_vif,
+               virtual tq_sys_if sys, tq_stream_driver#(64) src_drv, tq_model model);
+    this.apb_vif = apb_vif;
+    this.src_vif = src_vif;
+    this.sys     = sys;
+    this.src_drv = src_drv;
+    this.model   = model;
+    reset();
+  endfunction
+
+  function void reset();
+    for (int s = 0; s < 8; s++) st[s] = new(s);
+    for (int b = 0; b < 16; b++) begin
+      bank_inflight[b] = 0;
+      bank_free[b] = -100;
+    end
+    cur_src  = null;
+    src_beat = 0;
+    rec_q.delete();
+    pix_q.delete();
+    pic_gen.delete();
+    err_must = '0;
+    ignored_sent = 1'b0;
+    abort_gen.delete();
+    rec_marker_seen.delete();
+    pix_marker_seen.delete();
+    rec_done_count.delete();
+    pix_done_count.delete();
+    abort_ignored_sent = 1'b0;
+    model.reset();
+  endfunction
+
+  function void progress();
+    last_progress = sys.cycle;
+  endfunction
+
+  function int outstanding();
+    return rec_q.size() + pix_q.size() + (cur_src != null);
+  endfunction
+
+  // Firmware tells which configuration it wrote into a bank. The mirror
+  // checks it against the words it saw accepted when the bank is committed.
+  function void note_bank(int bank, tq_bank_cfg cfg);
+    bank_cfg[bank] = cfg;
+  endfunction
+
+  function void check_image(int bank);
+    bit [31:0] sw[9];
+    bit [31:0] tw[512];
+    int bad = 0;
+    if (bank_cfg[bank] == null) begin
+      tq_tb_report::note_fail($sformatf("bank %0d committed without a known configuration", bank));
+      return;
+    end
+    bank_cfg[bank].scalar_words(sw);
+    bank_cfg[bank].table_words(tw);
+    for (int i = 0; i < 9; i++) if (sw[i] !== bank_scalar[bank][i]) bad++;
+    for (int i = 0; i < 512; i++) if (tw[i] !== bank_table[bank][i]) bad++;
+    tq_tb_report::check(bad == 0, $sformatf(
+                        "bank %0d committed with %0d words not as written", bank, bad));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Observed events, one clock edge at a time
+  // ---------------------------------------------------------------------------
+  task run();
+    forever begin
+      @(src_vif.mon_cb);
+      if (!sys.rst_n) begin
+        reset();
+        continue;
+      end
+
+      // The descriptor is handled ahead of the APB transfer of the same edge:
+      // a picture start does not see a commit or S_CTRL write completing with it.
+      if (src_vif.mon_cb.tvalid && src_vif.mon_cb.tready) begin
+        if (src_beat == 0 && src_vif.mon_cb.tdata[23:8] == 0) note_race(src_vif.mon_cb.tdata[2:0]);
+        source_beat(src_vif.mon_cb.tdata, src_vif.mon_cb.tlast);
+      end
+      if (apb_vif.mon_cb.psel && apb_vif.mon_cb.penable && apb_vif.mon_cb.pready)
+        apb_transfer(apb_vif.mon_cb.pwrite, apb_vif.mon_cb.paddr, apb_vif.mon_cb.pwdata,
+                     apb_vif.mon_cb.pstrb, apb_vif.mon_cb.prdata, apb_vif.mon_cb.pslverr);
+    end
+  endtask
+
+  // picture start meeting an S_COMMIT or S_CTRL write of its stream
+  function void note_race(int stream);
+    if (!(apb_vif.mon_cb.psel && apb_vif.mon_cb.penable && apb_vif.mon_cb.pready && apb_vif.mon_cb.pwrite))
+      return;
+    if (apb_vif.mon_cb.paddr == tq_regmap::stream_reg(stream, 'h04)) races_commit++;
+    if (apb_vif.mon_cb.paddr == tq_regmap::stream_reg(stream, 'h00)) races_ctrl++;
+  endfunction
+
+  function void source_beat(bit [63:0] data, bit last);
+    if (src_beat == 0) descriptor(data);
+    if (last) begin
+      tq_tb_report::check(src_beat == 48, $sformatf("source packet of %0d beats", src_beat + 1));
+      if (cur_src != null) decide(cur_src);
+      cur_src  = null;
+      src_beat = 0;
+    end else begin
+      src_beat++;
+    end
+  endfunction
+
+  function void descriptor(bit [63:0] d);
+    int              stream = d[2:0];
+    int              tag = d[7:4];
+    int              mbx = d[15:8];
+    int              mby = d[23:16];
+    tq_mb_in         mb;
+    tq_stream_mirror m = st[stream];
+    tq_sb_entry      e;
+
+    if (src_drv.sent.size() == 0) begin
+      tq_tb_report::note_fail("descriptor accepted that the driver did not send");
+      return;
+    end
+    mb = src_drv.sent.pop_front();
+    tq_tb_report::check(mb.stream == stream && mb.tag == tag && mb.mbx == mbx && mb.mby == mby,
+                        "accepted descriptor differs from the one sent");
+
+    // picture start
+    if (mbx == 0 && mby == 0) begin
+      if (m.pending) begin
+        int old_active = m.active_bank;
+        m.active_bank = m.shadow_bank;
+        m.shadow_bank = m.active_valid ? old_active : (m.shadow_bank ^ 1);
+        m.active_valid = 1'b1;
+        m.pending = 1'b0;
+        m.gen = (m.gen + 1) % 256;
+        check_image(m.active_bank);
+      end
+      m.sampled_enable = m.enable;
+      m.pic_started = 1'b1;
+      m.tag = tag;
+      m.changed = sys.cycle;
+      pic_gen.delete(16 * stream + tag);
+      starts_gen.push_back(m.gen);
+      if (m.active_valid && m.sampled_enable) m.open_tags.push_back(tag);
+      else m.open_unknown = 1'b1;
+      forget_abort(16 * stream + tag);
+    end
+
+    // MBs of an aborted picture that still arrive are taken and discarded
+    if (abort_gen.exists(16 * stream + tag)) begin
+      cur_src = null;
+      return;
+    end
+
+    if (!m.pic_started || !m.active_valid || !m.sampled_enable) begin
+      m.dropped++;
+      mbs_dropped++;
+      err_must[TB_ERR_MB_DROPPED] = 1'b1;
+      err_must_cycle[TB_ERR_MB_DROPPED] = sys.cycle;
+      cur_src = null;
+      return;
+    end
+
+    e        = new();
+    e.mb     = mb;
+    e.stream = stream;
+    e.tag    = tag;
+    e.bank   = m.active_bank;
+    e.gen    = m.gen;
+    bank_inflight[e.bank]++;
+    cur_src   = e;
+    last_desc = e;
+    mbs_accepted++;
+  endfunction
+
+  // Source packet complete: the model decides the MB in arrival order.
+  function void decide(tq_sb_entry e);
+    tq_bank_cfg cfg = bank_cfg[e.bank];
+    int         ncand = (cfg.pic_type == 1) ? e.mb.ncand : 0;
+    int         flags = (cfg.pic_type == 0 && e.mb.ncand > 0) ? (1 << TB_FLAG_IGNORED) : 0;
+
+    // aborted while in stage 1
+    if (abort_gen.exists(16 * e.stream + e.tag)) begin
+      e.rec_done = 1'b1;
+      e.pix_done = 1'b1;
+      retire(e);
+      return;
+    end
+
+    if (flags != 0) begin
+      ignored_sent = 1'b1;
+      must_set(TB_ERR_CAND_IGNORED);
+    end
+    e.exp = model.process(e.mb, cfg, e.gen, instance_id, flags, ncand);
+    if (e.exp == null) begin
+      tq_tb_report::note_fail("model returned no result");
+      return;
+    end
+    tq_tb_report::check(
+        e.exp.rec.size() == 56 && e.exp.pix.size() == 25, $sformatf(
+        "model gave %0d record and %0d pixel beats", e.exp.rec.size(), e.exp.pix.size()));
+    rec_q.push_back(e);
+    pix_q.push_back(e);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // APB transfers
+  // ---------------------------------------------------------------------------
+  function void must_set(int bit_index);
+    err_must[bit_index] = 1'b1;
+    err_must_cycle[bit_index] = sys.cycle;
+  endfunction
+
+  function bit bank_write_rejected(int bank);
+    tq_stream_mirror m = st[bank/2];
+    return (m.active_valid && m.active_bank == bank) || m.pending || bank_inflight[bank] > 0;
+  endfunction
+
+  // Near the cycle an MB leaves, the engine may still count it in flight.
+  function bit bank_settled(int bank);
+    return sys.cycle - bank_free[bank] > 8;
+  endfunction
+
+  function void apb_transfer(bit write, bit [16:0] addr, bit [31:0] wdata, bit [3:0] strb,
+                             bit [31:0] rdata, bit err);
+    int index;
+    int word;
+    tq_addr_class_e ac = tq_regmap::decode(addr, index, word);
+    string where = $sformatf("%s 0x%05h", tq_tb_report::choose(write, "write", "read"), addr);
+
+    if (!write) begin
+      read_check(ac, index, addr, rdata, err);
+      return;
+    end
+
+    // bad address, read-only target or partial strobes
+    if (ac == AC_UNMAPPED || ac == AC_RO || ac == AC_S_STATUS || strb != 4'hF) begin
+      tq_tb_report::check(
+          err, {where, ": no PSLVERR on a bad address, read-only target or partial strobe"});
+      must_set(TB_ERR_BAD_ADDRESS);
+      return;
+    end
+
+    case (ac)
+      AC_S_CTRL: begin
+        tq_tb_report::check(!err, {where, ": PSLVERR on S_CTRL"});
+        st[index].enable = wdata[0];
+      end
+      AC_S_COMMIT: begin
+        if (wdata[0]) begin
+          if (st[index].pending) begin
+            st[index].ignored_seen = 1'b1;
+            must_set(TB_ERR_COMMIT_IGNORED);
+          end else begin
+            st[index].pending = 1'b1;
+            st[index].changed = sys.cycle;
+          end
+        end
+      end
+      AC_S_ERR: begin
+        tq_tb_report::check(!err, {where, ": PSLVERR on S_ERR"});
+        if (wdata[0]) st[index].reject_seen = 1'b0;
+        if (wdata[2]) st[index].ignored_seen = 1'b0;
+      end
+      AC_W1C: begin
+        tq_tb_report::check(!err, {where, ": PSLVERR on ERR"});
+        for (int b = 0; b < 9; b++) if (wdata[b]) err_must[b] = 1'b0;
+      end
+      AC_BANK_SCALAR, AC_TABLE: begin
+        bit predicted = bank_write_rejected(index);
+        if (predicted || bank_settled(index))
+          tq_tb_report::check(err == predicted, $sformatf(
+                              "%s: bank %0d write %s, expected %s (active %0d valid %0d pending %0d in flight %0d)",
+                              where,
+                              index,
+                              tq_tb_report::choose(
+                                  err, "rejected", "accepted"
+                              ),
+                              tq_tb_report::choose(
+                                  predicted, "rejected", "accepted"
+                              ),
+                              st[index/2].active_bank,
+                              st[index/2].active_valid,
+                              st[index/2].pending,
+                              bank_inflight[index]
+                              ));
+        if (err) begin
+          st[index/2].reject_seen = 1'b1;
+          must_set(TB_ERR_WRITE_REJECT);
+        end else if (ac == AC_TABLE) begin
+          bank_table[index][word] = wdata;
+        end else begin
+          bank_scalar[index][word] = wdata;
+        end
+      end
+      AC_WO: begin
+        if (addr == 17'h00014) abort(wdata[2:0], wdata[7:4]);
+        tq_tb_report::check(!err, {where, ": PSLVERR on a write-only register"});
+      end
+      default: tq_tb_report::check(!err, {where, ": PSLVERR on a writable register"});
+    endcase
+  endfunction
+
+  function void read_check(tq_addr_class_e ac, int index, bit [16:0] addr, bit [31:0] rdata,
+                           bit err);
+    string where = $sformatf("read 0x%05h", addr);
+    if (ac == AC_UNMAPPED) begin
+      tq_tb_report::check(err && rdata == 0, {where, ": unmapped read not zero with PSLVERR"});
+      must_set(TB_ERR_BAD_ADDRESS);
+      return;
+    end
+    if (ac == AC_WO) return;
+    tq_tb_report::check(!err, {where, ": PSLVERR on a read"});
+    if (addr == 17'h00000) tq_tb_report::check(rdata == 32'h54514D44, {where, ": ID"});
+    if (addr == 17'h00004) tq_tb_report::check(rdata == 32'h00010000, {where, ": VERSION"});
+    if (ac == AC_W1C) begin
+      for (int b = 0; b < 9; b++)
+      if (err_must[b] && sys.cycle - err_must_cycle[b] > 4)
+        tq_tb_report::check(rdata[b], $sformatf("%s: ERR bit %0d clear after its event", where, b));
+      tq_tb_report::check(
+          rdata[3:1] == 0 && (rdata[5] == 0 || abort_ignored_sent) && (rdata[0] == 0 || ignored_sent),
+          $sformatf("%s: ERR 0x%03h shows a candidate, framing or abort error", where, rdata));
+    end
+    if (ac == AC_S_STATUS) status_check(index, rdata);
+    if (addr == 17'h00008)
+      for (int stream = 0; stream < 8; stream++)
+      if (!st[stream].open_unknown && sys.cycle - st[stream].changed > 4)
+        tq_tb_report::check(rdata[stream] == (st[stream].open_tags.size() > 0), $sformatf(
+                            "%s: STATUS 0x%03h, stream %0d has %0d pictures open",
+                            where,
+                            rdata,
+                            stream,
+                            st[stream].open_tags.size()
+                            ));
+    if (ac == AC_S_ERR && sys.cycle - st[index].changed > 4) begin
+      if (st[index].reject_seen) tq_tb_report::check(rdata[0], {where, ": WRITE_REJECT clear"});
+      if (st[index].ignored_seen) tq_tb_report::check(rdata[2], {where, ": COMMIT_IGNORED clear"});
+    end
+  endfunction
+
+  function void status_check(int stream, bit [31:0] r);
+    tq_stream_mirror m = st[stream];
+    string where = $sformatf("S_STATUS of stream %0d", stream);
+    bit writable;
+    if (sys.cycle - m.changed <= 4) return;
+    tq_tb_report::check(r[1] == m.active_valid, $sformatf("%s: ACTIVE_VALID %0d", where, r[1]));
+    tq_tb_report::check(r[2] == m.pending, $sformatf("%s: COMMIT_PENDING %0d", where, r[2]));
+    tq_tb_report::check(r[15:8] == m.gen[7:0], $sformatf(
+                        "%s: GENERATION %0d, mirror %0d", where, r[15:8], m.gen));
+    tq_tb_report::check(r[4] == (m.pic_started && m.sampled_enable), $sformatf(
+                        "%s: ENABLED %0d", where, r[4]));
+    if (m.active_valid)
+      tq_tb_report::check(r[0] == m.active_bank[0], $sformatf("%s: ACTIVE_BANK %0d", where, r[0]));
+    if (m.pic_started)
+      tq_tb_report::check(r[23:20] == m.tag[3:0], $sformatf("%s: PIC_TAG %0d", where, r[23:20]));
+    if (!m.open_unknown)
+      tq_tb_report::check(
+          r[16] == (m.open_tags.size() > 0), $sformatf(
+          "%s: PIC_OPEN %0d with %0d pictures open", where, r[16], m.open_tags.size()));
+    writable = !m.pending && bank_inflight[m.shadow_bank] == 0;
+    if (bank_settled(m.shadow_bank))
+      tq_tb_report::check(r[3] == writable, $sformatf(
+                          "%s: SHADOW_WRITABLE %0d, mirror %0d (shadow bank %0d, pending %0d, %0d MBs in flight)",
+                          where,
+                          r[3],
+                          writable,
+                          m.shadow_bank,
+                          m.pending,
+                          bank_inflight[m.shadow_bank]
+                          ));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pictures open and aborts
+  // ---------------------------------------------------------------------------
+  function void close_picture(int stream, int tag);
+    foreach (st[stream].open_tags[i])
+    if (st[stream].open_tags[i] == tag) begin
+      st[stream].open_tags.delete(i);
+      break;
+    end
+  endfunction
+
+  function bit is_open(int stream, int tag);
+    foreach (st[stream].open_tags[i]) if (st[stream].open_tags[i] == tag) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function void abort(int stream, int tag);
+    int key = 16 * stream + tag;
+    if (!is_open(stream, tag)) begin
+      aborts_ignored++;
+      abort_ignored_sent = 1'b1;
+      must_set(TB_ERR_ABORT_IGNORED);
+      return;
+    end
+    close_picture(stream, tag);
+    st[stream].changed = sys.cycle;
+    abort_gen[key] = st[stream].gen;
+    rec_marker_seen[key] = 1'b0;
+    pix_marker_seen[key] = 1'b0;
+    rec_done_count[key] = 0;
+    pix_done_count[key] = 0;
+  endfunction
+
+  function void forget_abort(int key);
+    if (!abort_gen.exists(key)) return;
+    abort_gen.delete(key);
+    rec_marker_seen.delete(key);
+    pix_marker_seen.delete(key);
+    rec_done_count.delete(key);
+    pix_done_count.delete(key);
+  endfunction
+
+  // An abort marker ends the picture on one output. Every MB of the picture
+  // still expected there was dropped by the engine.
+  function void marker(bit [127:0] beats[$], bit is_pix);
+    tq_sb_entry q[$];
+
+    int         key = 16 * beats[0][4:2] + beats[0][8:5];
+    string      output_name = tq_tb_report::choose(is_pix, "pixel", "record");
+    string      what;
+    tq_mb_out   exp;
+
+    what = {"abort marker on the ", output_name, " output: ", tq_decode::header(beats[0])};
+    if (!abort_gen.exists(key) || (is_pix ? pix_marker_seen[key] : rec_marker_seen[key])) begin
+      tq_tb_report::note_fail({"unexpected ", what});
+      return;
+    end
+    exp = model.abort_marker(beats[0][4:2], beats[0][8:5], abort_gen[key], instance_id);
+    if (is_pix) begin
+      tq_tb_report::check(compare(what, beats, exp.pix, 1'b1), {what, " differs from the model"});
+      q = pix_q;
+    end else begin
+      tq_tb_report::check(compare(what, beats, exp.rec, 1'b0), {what, " differs from the model"});
+      q = rec_q;
+    end
+    for (int i = q.size() - 1; i >= 0; i--) begin
+      if (16 * q[i].stream + q[i].tag == key) begin
+        if (is_pix) q[i].pix_done = 1'b1;
+        else q[i].rec_done = 1'b1;
+        if (q[i].rec_done && q[i].pix_done) retire(q[i]);
+        q.delete(i);
+      end
+    end
+    if (is_pix) begin
+      pix_q = q;
+      pix_marker_seen[key] = 1'b1;
+    end else begin
+      rec_q = q;
+      rec_marker_seen[key] = 1'b1;
+    end
+    if (rec_marker_seen[key] && pix_marker_seen[key])
+      tq_tb_report::check(rec_done_count[key] == pix_done_count[key], $sformatf(
+                          "aborted picture of stream %0d tag %0d: %0d records but %0d pixel packets",
+                          key / 16,
+                          key % 16,
+                          rec_done_count[key],
+                          pix_done_count[key]
+                          ));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  function void retire(tq_sb_entry e);
+    bank_inflight[e.bank]--;
+    bank_free[e.bank] = sys.cycle;
+    if (e.mb.mbx == bank_cfg[e.bank].width_mbs - 1 && e.mb.mby == bank_cfg[e.bank].height_mbs - 1) begin
+      close_picture(e.stream, e.tag);
+      st[e.stream].changed = sys.cycle;
+    end
+  endfunction
+
+  function bit compare(string what, bit [127:0] got[$], bit [127:0] exp[$], bit is_pix);
+    int n = (got.size() < exp.size()) ? got.size() : exp.size();
+    for (int i = 0; i < n; i++) begin
+      if (got[i] !== exp[i]) begin
+        string name = is_pix ? tq_decode::pix_beat_name(i) : tq_decode::rec_beat_name(i);
+        $display("ERROR: %s beat %0d (%s) differs", what, i, name);
+        $display("  expected %032h", exp[i]);
+        $display("  seen     %032h", got[i]);
+        if (i == 0 || is_pix) begin
+          $display("  expected %s", tq_decode::header(exp[0]));
+          $display("  seen     %s", tq_decode::header(got[0]));
+        end else if (i >= 5) begin
+          $display("  expected levels%s", tq_decode::levels(exp[i]));
+          $display("  seen     levels%s", tq_decode::levels(got[i]));
+        end
+        return 1'b0;
+      end
+    end
+    if (got.size() != exp.size()) begin
+      $display("ERROR: %s has %0d beats, expected %0d", what, got.size(), exp.size());
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function void got_rec(bit [127:0] beats[$]);
+    tq_sb_entry e;
+    string      what;
+    if (beats[0][1:0] == 2'd1) begin
+      marker(beats, 1'b0);
+      return;
+    end
+    if (rec_q.size() == 0) begin
+      tq_tb_report::note_fail({"record with no MB outstanding: ", tq_decode::header(beats[0])});
+      return;
+    end
+    e = rec_q.pop_front();
+    what =
+        $sformatf("record of stream %0d tag %0d mb (%0d,%0d)", e.stream, e.tag, e.mb.mbx, e.mb.mby);
+    tq_tb_report::check(compare(what, beats, e.exp.rec, 1'b0), {what, " differs from the model"});
+    recs_checked++;
+    mb_types[beats[0][38:36]]++;
+    qp_seen[beats[0][44:39]]++;
+    if (beats[0][38:36] == 3'd5 && beats[0][56:55] == 2'd3) i16_plane++;
+    if (beats[0][38:36] >= 3'd4 && beats[0][54:53] == 2'd3) chroma_plane++;
+    cost_invariant(what, beats[0], e.exp);
+    generation_invariant(what, beats[0], e);
+    e.rec_done = 1'b1;
+    if (rec_done_count.exists(16 * e.stream + e.tag)) rec_done_count[16*e.stream+e.tag]++;
+    if (e.pix_done) retire(e);
+  endfunction
+
+  function void got_pix(bit [127:0] beats[$]);
+    tq_sb_entry e;
+    string      what;
+    if (beats[0][1:0] == 2'd1) begin
+      marker(beats, 1'b1);
+      return;
+    end
+    if (pix_q.size() == 0) begin
+      tq_tb_report::note_fail({"pixel packet with no MB outstanding: ", tq_decode::header(beats[0])
+                              });
+      return;
+    end
+    e = pix_q.pop_front();
+    what = $sformatf("pixel packet of stream %0d tag %0d mb (%0d,%0d)", e.stream, e.tag, e.mb.mbx,
+                     e.mb.mby);
+    tq_tb_report::check(compare(what, beats, e.exp.pix, 1'b1), {
+                        what, " differs from the model reconstruction"});
+    pix_checked++;
+    e.pix_done = 1'b1;
+    if (pix_done_count.exists(16 * e.stream + e.tag)) pix_done_count[16*e.stream+e.tag]++;
+    if (e.rec_done) retire(e);
+  endfunction
+
+  // The chosen cost is the least of the evaluated alternatives, and a tie
+  // goes to the lowest mb_type.
+  function void cost_invariant(string what, bit [127:0] h, tq_mb_out exp);
+    longint unsigned best = 0;
+    int              best_type = -1;
+    if (exp.alt_cost.size() == 0 || exp.alt_cost.size() != exp.alt_type.size()) begin
+      tq_tb_report::note_fail({what, ": the model listed no alternatives"});
+      return;
+    end
+    foreach (exp.alt_cost[i])
+    if (best_type < 0 || exp.alt_cost[i] < best ||
+          (exp.alt_cost[i] == best && exp.alt_type[i] < best_type)) begin
+      best = exp.alt_cost[i];
+      best_type = exp.alt_type[i];
+    end
+    if (best > 64'hFFFF_FFFF) best = 64'hFFFF_FFFF;
+    tq_tb_report::check(h[103:72] == best[31:0] && int'(h[38:36]) == best_type, $sformatf(
+                        "%s: cost %0d type %0d, least alternative %0d type %0d",
+                        what,
+                        h[103:72],
+                        h[38:36],
+                        best,
+                        best_type
+                        ));
+  endfunction
+
+  function void generation_invariant(string what, bit [127:0] h, tq_sb_entry e);
+    int key = 16 * e.stream + e.tag;
+    int gen = h[35:28];
+    tq_tb_report::check(gen == e.gen, $sformatf("%s: generation %0d, mirror %0d", what, gen, e.gen
+                        ));
+    if (!pic_gen.exists(key)) pic_gen[key] = gen;
+    else
+      tq_tb_report::check(
+          pic_gen[key] == gen, $sformatf(
+          "%s: generation %0d inside a picture of generation %0d", what, gen, pic_gen[key]));
+  endfunction
+
+  function void final_check();
+    tq_tb_report::check(rec_q.size() == 0, $sformatf(
+                        "%0d records outstanding at the end", rec_q.size()));
+    tq_tb_report::check(pix_q.size() == 0, $sformatf(
+                        "%0d pixel packets outstanding at the end", pix_q.size()));
+    tq_tb_report::check(cur_src == null, "source packet incomplete at the end");
+    foreach (abort_gen[key])
+    tq_tb_report::check(rec_marker_seen[key] && pix_marker_seen[key], $sformatf(
+                        "aborted picture of stream %0d tag %0d: record marker %0d, pixel marker %0d",
+                        key / 16,
+                        key % 16,
+                        rec_marker_seen[key],
+                        pix_marker_seen[key]
+                        ));
+  endfunction
+endclass
