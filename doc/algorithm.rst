@@ -22,8 +22,10 @@ MB addresses are ``mb_y x width + mb_x``. The slice's first MB is the last MB
 of the picture, in arrival order, whose ``slice_start`` was 1 (the MB at
 (0,0) counts as a slice start). A neighbor MB is available when it lies
 inside the picture and its address is not below the slice's first MB
-address. The four neighbors are A (left), B (top), C (top-right) and D
-(top-left).
+address, and the MB was decided in the current picture. An MB that was
+dropped or aborted is never available, although its ``slice_start`` still
+starts a slice. The four neighbors are A (left), B (top), C (top-right) and
+D (top-left).
 
 Inside an MB, a 4x4 block's neighbor samples are available when they belong
 to an available neighbor MB or to a block of the same MB earlier in

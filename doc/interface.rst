@@ -68,7 +68,9 @@ m_pix_tlast         out   1      last beat of a pixel packet
 The streams follow AXI4-Stream. A beat transfers when TVALID and TREADY are
 both high. The engine never lowers a TVALID it has raised before the beat
 transfers, and never changes TDATA or TLAST while TVALID is high and TREADY
-low. TREADY of an input may depend on TVALID.
+low. TREADY of an input may depend on TVALID and on the beat at the head of
+the input. The engine takes one source packet and its candidate group at a
+time, so at least one idle cycle separates two source packets.
 
 3 Reset
 =======
@@ -128,7 +130,12 @@ and counted in ``MB_DROPPED``.
 
 A packet whose TLAST is not on beat 48 is malformed. The engine stops taking
 pixels at the first TLAST, or after beat 48 it skips beats up to and
-including the next TLAST. The MB is dropped and ``SRC_MALFORMED`` is set.
+including the next TLAST. A descriptor whose position is not the next MB of
+its stream's current picture in raster order, or that names another stream
+or picture while a picture is unfinished, is malformed too. A malformed
+packet sets ``SRC_MALFORMED`` and aborts the current picture as an ABORT
+command would (Section 10). A descriptor outside its bank's picture size is
+dropped and flagged the same way.
 
 5 Candidate stream
 ==================
@@ -180,8 +187,13 @@ Stage 1 pairs each group with its MB by stream, picture tag and position:
 
 A bound group whose count disagrees with its TLAST, or whose length is wrong,
 is skipped to its TLAST. Its MB is decided intra-only and ``CAND_FRAMING`` is
-set. Candidates in a group of an I picture are consumed and ignored, and
-``CAND_IGNORED`` is set. The record flags of Table 6 show each case.
+set. A header with count 0 but without TLAST is a framing error too.
+Candidates in a group of an I picture are consumed and ignored, and
+``CAND_IGNORED`` is set; an empty group in an I picture sets nothing. The
+group of an MB that is dropped is consumed and discarded as soon as it
+reaches the head of the input. The record flags of Table 6 show each case,
+and ``cand_count`` is the number of candidates bound in a P picture (0 with
+NOCAND and in I pictures).
 
 6 Record stream
 ===============
@@ -284,11 +296,14 @@ the pixel packets, leave in the order in which the MBs entered.
 
 All registers are 32 bits wide. Table 9 lists the global registers, Table 10
 the per-stream registers and Table 11 the per-bank scalar registers. Bank
-``k`` is bank ``k mod 2`` of stream ``k / 2``. Reads of unmapped addresses
-return zero with PSLVERR. Writes to read-only registers and unmapped
-addresses are ignored with PSLVERR and set ``BAD_ADDRESS``. PSTRB must be
-all ones on every write. A write with any strobe low is ignored with
-PSLVERR and sets ``BAD_ADDRESS``.
+``k`` is bank ``k mod 2`` of stream ``k / 2``. Addresses with ``paddr[1:0]``
+nonzero are unmapped. Reads of unmapped addresses return zero with PSLVERR
+and set ``BAD_ADDRESS``. Writes to read-only registers and unmapped
+addresses are ignored with PSLVERR and set ``BAD_ADDRESS``. Write-only
+registers read as zero without an error. PSTRB must be all ones on every
+write. A write with any strobe low is ignored with PSLVERR and sets
+``BAD_ADDRESS`` only. Bank scalars reset to zero and their fields are not
+range-checked. The performance counters saturate at 2^32 - 1.
 
 Table 9. Global registers.
 
@@ -298,7 +313,7 @@ Offset    Name         Type Function
 0x00000   ID           RO   0x54514D44
 0x00004   VERSION      RO   0x00010000
 0x00008   STATUS       RO   bits 7:0 picture open per stream; bit 8 engine
-                            busy (any MB in flight)
+                            busy (any descriptor-queue entry in use)
 0x0000C   ERR          W1C  sticky error flags, Table 13
 0x00010   IRQ_EN       RW   enable per ERR bit
 0x00014   ABORT        WO   bits 2:0 stream, bits 7:4 pic_tag; aborts a
@@ -391,8 +406,8 @@ engine.
 ----------
 
 Each stream has two banks. One is active, and the other is the shadow that
-firmware writes. After reset no bank is committed, ``ACTIVE_VALID`` is 0 and
-the shadow is bank 0 of the stream.
+firmware writes. After reset no bank is committed, ``ACTIVE_VALID`` is 0,
+``ACTIVE_BANK`` reads 1 and the shadow is bank 0 of the stream.
 
 Firmware writes the shadow and then writes ``S_COMMIT``. The commit stays
 pending until the stream's next picture start, which is the acceptance of its
@@ -415,14 +430,18 @@ flight still uses the bank. ``SHADOW_WRITABLE`` is 1 exactly when a write to
 the shadow would be accepted. Reads are never rejected.
 
 A write to ``S_COMMIT`` while a commit of the stream is already pending is
-ignored and sets ``COMMIT_IGNORED``.
+ignored and sets ``COMMIT_IGNORED``, without PSLVERR. Writing ``S_COMMIT``
+with bit 0 clear does nothing. A write is accepted or rejected in the first
+cycle of its access phase and takes effect when the transfer completes.
 
 9.3 Streams without a bank
 --------------------------
 
 MBs of a stream with ``ACTIVE_VALID`` 0, or whose sampled ``ENABLE`` is 0,
 are consumed at one beat a cycle, dropped and flagged with ``MB_DROPPED``.
-Their candidate groups are consumed and discarded. They produce no output.
+Their candidate groups are consumed and discarded. They produce no output. A
+pending commit is taken at every picture start, including one whose MBs are
+dropped because ``ENABLE`` is 0.
 
 10 Abort
 ========
@@ -498,4 +517,5 @@ Two ABORT writes back to back                handled in order
 
 Register accesses other than the table RAM complete with one wait state
 (PREADY in the second cycle of the access phase). Table RAM reads and writes
-complete within three wait states.
+complete within three wait states. An access whose access phase overlapped a
+reset only has to complete.

@@ -285,11 +285,13 @@ Table 7. Predictor ports.
 Signal               From  Width  Meaning
 ==================== ===== ====== ===========================================
 cost_mb_start        cost  1      pulse: new MB, context valid
-ipred_ready          ipred 1      plane parameters ready after MB start
+ipred_ready          ipred 1      low from the cycle after cost_mb_start,
+                                  high five cycles after it
 cost_ipl_valid       cost  1      luma request
 cost_ipl_i16         cost  1      1 I16, 0 I4
 cost_ipl_mode        cost  4
 cost_ipl_blk         cost  4      luma4x4BlkIdx
+ipred_l_valid        ipred 1      one cycle after the request
 ipred_l_pred         ipred 128    4x4 block, raster, one cycle later
 cost_ip_commit       cost  1      I4 winner of block cost_ip_commit_blk
 cost_ip_commit_blk   cost  4
@@ -297,10 +299,12 @@ cost_ip_commit_rec   cost  128
 inter_ipc_valid      inter 1      chroma request
 inter_ipc_mode       inter 2
 inter_ipc_blk        inter 3      0-3 Cb raster, 4-7 Cr raster
+ipred_c_valid        ipred 1
 ipred_c_pred         ipred 128    one cycle later
 ==================== ===== ====== ===========================================
 
-A commit in cycle t is seen by a request in cycle t+1.
+A commit in cycle t is seen by a request in cycle t+1. Both sequencers wait
+for ``ipred_ready`` before their first request of an MB.
 
 4.3 TQR loop
 ------------
@@ -350,7 +354,12 @@ dc_lev           out   256     luma 16 levels raster by block; chroma 4 in
                                [63:0]
 ================ ===== ======= ================================================
 
-``TQR_LEV_LAT`` is 5 and ``TQR_REC_LAT`` is 10. With the one-cycle
+``TQR_LEV_LAT`` is 5 and ``TQR_REC_LAT`` is 10, and ``lev_valid`` follows
+every input, pass 1 included. A collector completes when all its blocks have
+arrived, in any order, and ``dc_valid`` follows its last pass-1 block by
+``TQR_DC_LAT`` (12) cycles. The DC path takes the multiplier, level scale,
+QP and rounding of that last block. The Cb and Cr collectors of a slot are
+independent. With the one-cycle
 predictor, the squared-error and sum stages, the rate lookup beside them, the
 lambda-rate product, J and the compare, the I4 loop latency from request to
 winner is 16 cycles.
