@@ -23,6 +23,11 @@ module tq_cost_chk (
     input logic         cost_mb_pick,
     input logic         cost_wb_valid,
     input logic         cost_h_valid,
+    input logic         cost_s2_drop,
+    input logic         cost_mb_drop,
+    input logic         cost_mb_abort,
+    input logic         pre_s2_abort,
+    input logic         mb_abort,
     input logic         out_h_ready,
     input logic [  1:0] cost_h_qid,
     input logic [127:0] cost_h_hdr,
@@ -66,8 +71,10 @@ module tq_cost_chk (
 );
 
   localparam logic [3:0] ST_IDLE = 4'd0;
+  localparam logic [3:0] ST_LUMA = 4'd3;
   localparam logic [3:0] ST_INTRA = 4'd6;
   localparam logic [3:0] ST_PICK = 4'd8;
+  localparam logic [3:0] ST_HAND = 4'd10;
   localparam int TAG_I16 = 8;
   localparam int TAG_SLOT = 9;
   localparam int TAG_DC = 11;
@@ -235,7 +242,7 @@ module tq_cost_chk (
   always_ff @(posedge clk) begin
     if (rst_n && mb_state == ST_INTRA) begin
       a_i16_winner :
-      assert (i16_evals == i16_count && i16_evals != 0 && sat_add(
+      assert ((i16_evals == i16_count || mb_abort) && i16_evals != 0 && sat_add(
           i16_min, inter_c_cost
       ) == mb_cost_i16 && best16_mode == i16_min_mode && best16_cost == i16_min)
       else
@@ -248,8 +255,11 @@ module tq_cost_chk (
             i16_min_mode,
             i16_min
         );
+      // an aborted MB stops its I4 chain early
       a_i4_total :
-      assert (commits == 16 && mb_cost_i4 == sat_add(sat_add(i4_sum, lr_mb_i4), inter_c_cost))
+      assert ((commits == 16 || mb_abort) && mb_cost_i4 == sat_add(
+          sat_add(i4_sum, lr_mb_i4), inter_c_cost
+      ))
       else
         $error(
             "I_NxN cost %0d after %0d commits, expected %0d",
@@ -315,19 +325,34 @@ module tq_cost_chk (
   assert property (@(posedge clk) disable iff (!rst_n) cost_mb_pick |-> started && !picked);
   a_wb_once :
   assert property (@(posedge clk) disable iff (!rst_n) cost_wb_valid |-> picked && !written);
+  // An aborted MB is released without a handoff, after its decision or before its start
   a_handoff_after_wb :
   assert property (@(posedge clk) disable iff (!rst_n) cost_h_valid |-> written);
   a_release_after_handoff :
   assert property (@(posedge clk) disable iff (!rst_n) cost_s2_release |-> $past(
       cost_h_valid && out_h_ready
-  ));
+  ) || cost_s2_drop);
+  a_drop_released :
+  assert property (@(posedge clk) disable iff (!rst_n) cost_s2_drop |-> cost_s2_release);
+  a_drop_after_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cost_mb_drop |-> cost_s2_drop && started && picked);
+  a_drop_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n) cost_s2_drop |-> $past(cost_mb_abort));
+  a_wb_not_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n) cost_wb_valid |-> $past(!cost_mb_abort));
 
+  // The handoff holds until taken, or until an abort withdraws it
   a_handoff_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (cost_h_valid && !out_h_ready) |=> cost_h_valid && $stable(
+      (cost_h_valid && !out_h_ready) |=> (cost_h_valid && $stable(
       {cost_h_qid, cost_h_hdr, cost_h_modes, cost_h_nz, cost_h_mv, cost_h_mvd, cost_h_i16,
        cost_h_lbuf, cost_h_cbuf}
-  ));
+  )) || cost_s2_drop);
+
+  a_abort_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mb_state != ST_IDLE) && pre_s2_abort |=> mb_abort || (mb_state == ST_IDLE));
 
   // ---------------------------------------------------------------------------
   // Pipeline hazards
@@ -371,6 +396,14 @@ module tq_cost_chk (
   cover property (@(posedge clk) (mb_state == ST_PICK) && win_type == 3'd5);
   c_idle_after_release :
   cover property (@(posedge clk) cost_s2_release ##[1:4] (mb_state == ST_IDLE));
+  c_abort_in_luma :
+  cover property (@(posedge clk) (mb_state == ST_LUMA) && pre_s2_abort);
+  c_abort_withdraws_handoff :
+  cover property (@(posedge clk) (mb_state == ST_HAND) && cost_s2_drop);
+  c_abort_after_pick :
+  cover property (@(posedge clk) cost_mb_drop);
+  c_abort_before_start :
+  cover property (@(posedge clk) cost_s2_drop && !cost_mb_drop);
 
 endmodule
 

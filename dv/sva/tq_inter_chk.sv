@@ -8,6 +8,7 @@ module tq_inter_chk (
     input logic        cost_mb_start,
     input logic        cost_mb_pick,
     input logic        cost_mb_intra,
+    input logic        cost_mb_drop,
     input logic        ipred_ready,
     input logic [ 2:0] pre_s2_ncand,
     input logic [ 3:0] nbr_avail,
@@ -84,6 +85,7 @@ module tq_inter_chk (
   logic       pick_q;
   logic [7:0] keep_l;
   logic [7:0] keep_c;
+  logic       drop_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -92,8 +94,10 @@ module tq_inter_chk (
       pick_q <= 1'b0;
       keep_l <= '0;
       keep_c <= '0;
+      drop_q <= 1'b0;
     end else begin
       pick_q <= cost_mb_pick;
+      drop_q <= cost_mb_drop;
       if (cost_mb_pick) begin
         keep_l <= cost_mb_intra ? 8'h00 : (8'h01 << inter_p_lbuf);
         keep_c <= cost_mb_intra ? (8'h01 << inter_c_buf) : (8'h01 << inter_p_cbuf);
@@ -119,10 +123,19 @@ module tq_inter_chk (
       (inter_lb_take |-> !own_l[pool_lb_id]) and (inter_cb_take |-> !own_c[pool_cb_id]))
   else $error("buffer taken twice");
 
+  // the winners handed on come back when the MB is dropped after its decision
+  wire [7:0] back_l = drop_q ? keep_l : 8'h00;
+  wire [7:0] back_c = drop_q ? keep_c : 8'h00;
+
   a_free_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ((inter_lfree & ~own_l) == 8'h00) && ((inter_cfree & ~own_c) == 8'h00))
+      ((inter_lfree & ~own_l & ~back_l) == 8'h00) && ((inter_cfree & ~own_c & ~back_c) == 8'h00))
   else $error("freed a buffer that the inter path does not own");
+
+  a_drop_returns_winners :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_q |-> ((inter_lfree & keep_l) == keep_l) && ((inter_cfree & keep_c) == keep_c))
+  else $error("winners of a dropped MB not returned");
 
   a_write_owned :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -21,11 +21,18 @@ module tq_out_chk (
     input logic         m_pix_tvalid,
     input logic         m_pix_tready,
     input logic [127:0] m_pix_tdata,
-    input logic         m_pix_tlast
+    input logic         m_pix_tlast,
+    input logic         regs_abort_valid,
+    input logic         mk_item,
+    input logic         mk_pop,
+    input logic [  5:0] mk_count,
+    input logic         s3_drop
 );
 
   localparam int REC_BEATS = 56;
   localparam int PIX_BEATS = 25;
+  localparam int MK_DEPTH = 32;
+  localparam logic [1:0] KIND_ABORT = 2'd1;
 
   // ---------------------------------------------------------------------------
   // AXI4-Stream master rules
@@ -68,15 +75,25 @@ module tq_out_chk (
     end
   end
 
+  // an abort marker is one beat
+  wire rec_marker = (rec_count == 0) && (m_rec_tdata[1:0] == KIND_ABORT);
+  wire pix_marker = (pix_count == 0) && (m_pix_tdata[1:0] == KIND_ABORT);
+
   a_rec_tlast :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_rec_tvalid |-> (m_rec_tlast == (rec_count == REC_BEATS - 1)))
+      m_rec_tvalid |-> (m_rec_tlast == (rec_marker || rec_count == REC_BEATS - 1)))
   else $error("record TLAST not on beat %0d (beat %0d)", REC_BEATS - 1, rec_count);
 
   a_pix_tlast :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_pix_tvalid |-> (m_pix_tlast == (pix_count == PIX_BEATS - 1)))
+      m_pix_tvalid |-> (m_pix_tlast == (pix_marker || pix_count == PIX_BEATS - 1)))
   else $error("pixel TLAST not on beat %0d (beat %0d)", PIX_BEATS - 1, pix_count);
+
+  a_marker_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_rec_tvalid && rec_marker |-> m_rec_tdata[127:36] == '0) and
+      (m_pix_tvalid && pix_marker |-> m_pix_tdata[127:36] == '0))
+  else $error("abort marker with bits above 35 set");
 
   // ---------------------------------------------------------------------------
   // Handoff, release and retire
@@ -109,6 +126,10 @@ module tq_out_chk (
       end else begin
         if (m_rec_tvalid && m_rec_tready && m_rec_tlast) rec_done <= 1'b1;
         if (m_pix_tvalid && m_pix_tready && m_pix_tlast) pix_done <= 1'b1;
+        if (s3_drop) begin
+          rec_done <= 1'b1;
+          pix_done <= 1'b1;
+        end
         if (out_dq_retire) held <= 1'b0;
       end
     end
@@ -142,10 +163,39 @@ module tq_out_chk (
   assert property (@(posedge clk) disable iff (!rst_n) out_dq_retire |-> rec_done && pix_done)
   else $error("retire before both packets were sent");
 
-  // no beat outside an MB
+  // no beat outside an MB or a marker
   a_beats_held :
-  assert property (@(posedge clk) disable iff (!rst_n) (m_rec_tvalid || m_pix_tvalid) |-> held)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_rec_tvalid || m_pix_tvalid) |-> held || mk_item)
   else $error("output beat with no MB handed off");
+
+  // ---------------------------------------------------------------------------
+  // Abort markers and drops
+  // ---------------------------------------------------------------------------
+  a_marker_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_abort_valid |-> mk_count < MK_DEPTH || mk_pop)
+  else $error("abort marker queue overflow");
+
+  a_marker_no_take :
+  assert property (@(posedge clk) disable iff (!rst_n) mk_count != 0 |-> !take)
+  else $error("handoff taken ahead of a pending abort marker");
+
+  a_abort_no_take :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_abort_valid |-> !take)
+  else $error("handoff taken in the cycle of an abort");
+
+  // a dropped MB never raised TVALID on either output
+  a_drop_unstarted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_drop |-> held && !rec_done && !pix_done && rec_count == 0 && pix_count == 0 &&
+      !m_rec_tvalid && !m_pix_tvalid)
+  else $error("stage-3 MB dropped after one of its packets started");
+
+  c_s3_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) s3_drop);
+  c_marker_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) mk_count != 0 && held);
 
   c_rec_stall :
   cover property (@(posedge clk) disable iff (!rst_n) m_rec_tvalid && !m_rec_tready);

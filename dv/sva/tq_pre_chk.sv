@@ -28,6 +28,16 @@ module tq_pre_chk (
     input logic [  2:0] pre_s2_ncand,
     input logic [  6:0] pre_s2_flags,
     input logic         cost_s2_release,
+    input logic         cost_s2_drop,
+    input logic         pre_abort_valid,
+    input logic [  2:0] pre_abort_stream,
+    input logic [  3:0] pre_abort_tag,
+    input logic         regs_abort_ack,
+    input logic         regs_abort_valid,
+    input logic         desc_aborted,
+    input logic         desc_drop,
+    input logic         desc_origin,
+    input logic         pre_s2_abort,
     input logic         inter_cand_rd,
     input logic         pre_ev_cand_ignored,
     input logic         pre_ev_cand_missing,
@@ -97,8 +107,44 @@ module tq_pre_chk (
 
   a_drop_has_qid :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pre_dq_drop |-> (drain_done != 2'b00) || (mb_resp_q && !mb_drop_q))
+      pre_dq_drop |-> (drain_done != 2'b00) || (mb_resp_q && !mb_drop_q) ||
+      (cost_s2_release && cost_s2_drop))
   else $error("pre_dq_drop for an MB without a queue entry");
+
+  // ---------------------------------------------------------------------------
+  // Abort
+  // ---------------------------------------------------------------------------
+  a_abort_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pre_abort_valid && !regs_abort_ack |=> pre_abort_valid && $stable(
+      {pre_abort_stream, pre_abort_tag}
+  ))
+  else $error("abort request changed before regs took it");
+
+  a_abort_req_stops_source :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_abort_valid |-> !s_src_tready)
+  else $error("source beat taken while an abort request waits");
+
+  a_aborted_not_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_aborted |-> !pre_desc_valid)
+  else $error("descriptor of an aborted picture passed to the queue");
+
+  a_discard_not_origin :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_drop && desc_aborted |-> !desc_origin)
+  else $error("picture start discarded as aborted");
+
+  a_s2_abort_full :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_s2_abort |-> slot_filled_q[pre_s2_slot])
+  else $error("abort mark on a stage-2 slot that is not full");
+
+  c_discard :
+  cover property (@(posedge clk) disable iff (!rst_n) desc_drop && desc_aborted);
+  c_discard_bad :
+  cover property (@(posedge clk) disable iff (!rst_n) desc_drop && !desc_aborted);
+  c_s2_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) cost_s2_release && cost_s2_drop);
+  c_req_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) pre_abort_valid && !regs_abort_ack);
 
   // ---------------------------------------------------------------------------
   // Slot ring
@@ -208,6 +254,16 @@ bind tq_pre tq_pre_chk u_tq_pre_chk (
     .pre_s2_ncand        (pre_s2_ncand),
     .pre_s2_flags        (pre_s2_flags),
     .cost_s2_release     (cost_s2_release),
+    .cost_s2_drop        (cost_s2_drop),
+    .pre_abort_valid     (pre_abort_valid),
+    .pre_abort_stream    (pre_abort_stream),
+    .pre_abort_tag       (pre_abort_tag),
+    .regs_abort_ack      (regs_abort_ack),
+    .regs_abort_valid    (regs_abort_valid),
+    .desc_aborted        (desc_aborted),
+    .desc_drop           (desc_drop),
+    .desc_origin         (desc_origin),
+    .pre_s2_abort        (pre_s2_abort),
     .inter_cand_rd       (inter_cand_rd),
     .pre_ev_cand_ignored (pre_ev_cand_ignored),
     .pre_ev_cand_missing (pre_ev_cand_missing),

@@ -11,7 +11,9 @@ module tq_cost (
     input  wire [   1:0] pre_s2_qid,
     input  wire [   2:0] pre_s2_ncand,
     input  wire [   6:0] pre_s2_flags,
+    input  wire          pre_s2_abort,
     output reg           cost_s2_release,
+    output reg           cost_s2_drop,
     output wire [   3:0] cost_src_blk,
     input  wire [ 127:0] pre_src_l,
     // working set
@@ -85,6 +87,8 @@ module tq_cost (
     input  wire [ 119:0] inter_p_mvd,
     output reg           cost_mb_pick,
     output wire          cost_mb_intra,
+    output wire          cost_mb_abort,
+    output reg           cost_mb_drop,
     // pool
     input  wire          pool_la_valid,
     input  wire [   2:0] pool_la_id,
@@ -188,11 +192,19 @@ module tq_cost (
   // ===========================================================================
   // MB control
   // ===========================================================================
-  reg  [3:0] mb_state;
-  reg        luma_go;
-  wire       i16_done;
-  wire       i4_done;
-  reg        inter_seen;
+  reg [3:0] mb_state;
+  reg luma_go;
+  wire i16_done;
+  wire i4_done;
+  reg inter_seen;
+  reg mb_abort;
+
+  // An aborted MB starts no further I16 mode, I4 block or inter candidate, lets the jobs in
+  // flight finish, is decided as usual to free the losing buffers, and then returns its
+  // winners instead of writing back and handing off.
+  wire abort_now = mb_abort || pre_s2_abort;
+  wire drop_now = abort_now && (mb_state == ST_PICK || mb_state == ST_WB || mb_state == ST_HAND);
+  assign cost_mb_abort = abort_now;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,6 +212,9 @@ module tq_cost (
       cost_mb_start   <= 1'b0;
       luma_go         <= 1'b0;
       cost_s2_release <= 1'b0;
+      cost_s2_drop    <= 1'b0;
+      cost_mb_drop    <= 1'b0;
+      mb_abort        <= 1'b0;
       cost_wb_valid   <= 1'b0;
       cost_h_valid    <= 1'b0;
       cost_mb_pick    <= 1'b0;
@@ -209,17 +224,28 @@ module tq_cost (
       cost_mb_start   <= 1'b0;
       luma_go         <= 1'b0;
       cost_s2_release <= 1'b0;
+      cost_s2_drop    <= 1'b0;
+      cost_mb_drop    <= 1'b0;
       cost_wb_valid   <= 1'b0;
       cost_mb_pick    <= 1'b0;
       cost_perf_done  <= 1'b0;
       if (mb_state != ST_IDLE && mb_state != ST_START && inter_done) begin
         inter_seen <= 1'b1;
       end
+      if (mb_state != ST_IDLE && pre_s2_abort) begin
+        mb_abort <= 1'b1;
+      end
       case (mb_state)
         ST_IDLE: begin
-          if (pre_s2_valid && !nbr_wb_busy) begin
+          // an MB aborted before it started leaves without touching the units
+          if (pre_s2_valid && pre_s2_abort) begin
+            cost_s2_release <= 1'b1;
+            cost_s2_drop    <= 1'b1;
+            mb_state        <= ST_RELEASE;
+          end else if (pre_s2_valid && !nbr_wb_busy) begin
             cost_mb_start <= 1'b1;
             inter_seen    <= 1'b0;
+            mb_abort      <= 1'b0;
             mb_state      <= ST_START;
           end
         end
@@ -240,19 +266,41 @@ module tq_cost (
         ST_INTRA:   mb_state <= ST_CHOOSE;
         ST_CHOOSE: begin
           cost_mb_pick   <= 1'b1;
-          cost_perf_done <= 1'b1;
+          cost_perf_done <= !abort_now;
           mb_state       <= ST_PICK;
         end
         ST_PICK: begin
-          cost_wb_valid <= 1'b1;
-          mb_state      <= ST_WB;
+          if (drop_now) begin
+            cost_mb_drop    <= 1'b1;
+            cost_s2_release <= 1'b1;
+            cost_s2_drop    <= 1'b1;
+            mb_state        <= ST_RELEASE;
+          end else begin
+            cost_wb_valid <= 1'b1;
+            mb_state      <= ST_WB;
+          end
         end
+        // An abort after the write-back leaves the written context behind. No MB of the
+        // picture reads it, and the next picture starts in row 0.
         ST_WB: begin
-          cost_h_valid <= 1'b1;
-          mb_state     <= ST_HAND;
+          if (drop_now) begin
+            cost_mb_drop    <= 1'b1;
+            cost_s2_release <= 1'b1;
+            cost_s2_drop    <= 1'b1;
+            mb_state        <= ST_RELEASE;
+          end else begin
+            cost_h_valid <= 1'b1;
+            mb_state     <= ST_HAND;
+          end
         end
         ST_HAND: begin
-          if (out_h_ready) begin
+          if (drop_now) begin
+            cost_h_valid    <= 1'b0;
+            cost_mb_drop    <= 1'b1;
+            cost_s2_release <= 1'b1;
+            cost_s2_drop    <= 1'b1;
+            mb_state        <= ST_RELEASE;
+          end else if (out_h_ready) begin
             cost_h_valid    <= 1'b0;
             cost_s2_release <= 1'b1;
             mb_state        <= ST_RELEASE;
@@ -520,6 +568,7 @@ module tq_cost (
       .rst_n         (rst_n),
       .mb_setup      (mb_setup),
       .luma_go       (luma_go),
+      .i16_stop      (abort_now),
       .i16_list      (i16_list),
       .i16_count     (i16_count),
       .mb_i16_bits   (mb_i16_bits),
@@ -597,6 +646,7 @@ module tq_cost (
       .clk            (clk),
       .rst_n          (rst_n),
       .mb_setup       (mb_setup),
+      .i4_stop        (abort_now),
       .i16_issued     (i16_issue_done && !i16_run),
       .lr_mb_i4       (lr_mb_i4),
       .avail_a        (avail_a),
@@ -719,6 +769,7 @@ module tq_cost (
       .st_intra      (mb_state == ST_INTRA),
       .st_choose     (mb_state == ST_CHOOSE),
       .st_pick       (mb_state == ST_PICK),
+      .st_drop       (cost_mb_drop),
       .i4_cost       (i4_cost),
       .i4_buf        (i4_buf),
       .i4_counts     (i4_counts),

@@ -7,6 +7,7 @@ module tq_cost_i16 (
     input  wire          rst_n,
     input  wire          mb_setup,
     input  wire          luma_go,
+    input  wire          i16_stop,
     input  wire [   7:0] i16_list,
     input  wire [   2:0] i16_count,
     input  wire [  15:0] mb_i16_bits,
@@ -113,20 +114,20 @@ module tq_cost_i16 (
 
   function automatic [RATE_W-1:0] rate_add;
     input [RATE_W-1:0] a;
-    input [RATE_W-1:0] b;
+    input [RATE_W-1:0] addend;
     reg [RATE_W:0] sum;
     begin
-      sum = {1'b0, a} + {1'b0, b};
+      sum = {1'b0, a} + {1'b0, addend};
       rate_add = sum[RATE_W] ? RATE_MAX : sum[RATE_W-1:0];
     end
   endfunction
 
   function automatic [COST_W-1:0] cost_add;
     input [COST_W-1:0] a;
-    input [COST_W-1:0] b;
+    input [COST_W-1:0] addend;
     reg [COST_W:0] sum;
     begin
-      sum = {1'b0, a} + {1'b0, b};
+      sum = {1'b0, a} + {1'b0, addend};
       cost_add = sum[COST_W] ? COST_MAX : sum[COST_W-1:0];
     end
   endfunction
@@ -137,6 +138,8 @@ module tq_cost_i16 (
   reg [2:0] i16_pass;
   reg [3:0] i16_blk;
   reg [2:0] i16_final_count;
+  reg [2:0] i16_started;
+  reg [3:0] i16_p1_seen;  // by mode index
 
   // Pass order with two slots: P1 m0, P1 m1, P2 m0, P1 m2, P2 m1, ...
   wire [2:0] pass_last = {i16_count[1:0], 1'b0} - 3'd1;
@@ -168,11 +171,15 @@ module tq_cost_i16 (
   wire             i16_pass_ok = pass_is_p2 ?
       (dc_ready[pass_slot] && (i16_rate_count[pass_slot] == 5'd16)) :
       ((i16_blk != 4'd0) || pool_la_valid);
-  assign i16_issue = i16_run && i16_pass_ok;
+  // A stop starts no mode after the first, and the second pass of a mode never started is
+  // skipped, one pass a cycle
+  wire i16_skip = i16_run && (i16_blk == 4'd0) &&
+      (pass_is_p2 ? !i16_p1_seen[pass_index] : (i16_stop && i16_pass != 3'd0));
+  assign i16_issue = i16_run && i16_pass_ok && !i16_skip;
   assign i16_take  = i16_issue && !pass_is_p2 && (i16_blk == 4'd0);
   wire i16_p2_start = i16_issue && pass_is_p2 && (i16_blk == 4'd0);
 
-  assign i16_done = i16_issue_done && (i16_final_count == i16_count) && !i16_run;
+  assign i16_done = i16_issue_done && (i16_final_count == i16_started) && !i16_run;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -196,6 +203,25 @@ module tq_cost_i16 (
           i16_issue_done <= 1'b1;
         end
       end
+    end else if (i16_skip) begin
+      i16_pass <= i16_pass + 3'd1;
+      if (i16_pass == pass_last) begin
+        i16_run        <= 1'b0;
+        i16_issue_done <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      i16_started <= 3'd0;
+      i16_p1_seen <= 4'd0;
+    end else if (mb_setup) begin
+      i16_started <= 3'd0;
+      i16_p1_seen <= 4'd0;
+    end else if (i16_take) begin
+      i16_started             <= i16_started + 3'd1;
+      i16_p1_seen[pass_index] <= 1'b1;
     end
   end
 

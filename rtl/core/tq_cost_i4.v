@@ -6,6 +6,7 @@ module tq_cost_i4 (
     input  wire         clk,
     input  wire         rst_n,
     input  wire         mb_setup,
+    input  wire         i4_stop,
     input  wire         i16_issued,
     input  wire [ 31:0] lr_mb_i4,
     input  wire         avail_a,
@@ -198,7 +199,8 @@ module tq_cost_i4 (
 
   wire [8:0] i4_rest_modes = i4_modes & ~(9'd1 << i4_next_mode);
   assign i4_start = i16_issued && !i4_run && !i4_finished && pool_la_valid && !i4_have_buf;
-  assign i4_issue = i4_run && (i4_issuing || (i4_commit_now && i4_blk != 4'd15));
+  // A stop ends the chain at the next block commit, after which no block is issued
+  assign i4_issue = i4_run && (i4_issuing || (i4_commit_now && i4_blk != 4'd15 && !i4_stop));
   reg ctx_load;
 
   always @(posedge clk or negedge rst_n) begin
@@ -228,7 +230,7 @@ module tq_cost_i4 (
       end
       if (i4_commit_now) begin
         i4_blk <= i4_blk + 4'd1;
-        if (i4_blk == 4'd15) begin
+        if (i4_blk == 4'd15 || i4_stop) begin
           i4_run      <= 1'b0;
           i4_finished <= 1'b1;
         end

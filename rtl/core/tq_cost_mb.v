@@ -10,6 +10,7 @@ module tq_cost_mb (
     input  wire         st_intra,
     input  wire         st_choose,
     input  wire         st_pick,
+    input  wire         st_drop,
     // luma results
     input  wire [ 31:0] i4_cost,
     input  wire [  2:0] i4_buf,
@@ -144,6 +145,10 @@ module tq_cost_mb (
       mb_free       <= 8'd0;
     end else begin
       mb_free <= 8'd0;
+      // a dropped intra MB returns its luma winner, tq_inter returns the rest
+      if (st_drop && !choose_inter) begin
+        mb_free <= 8'd1 << (choose_i4 ? i4_buf : best16_buf);
+      end
       if (st_choose) begin
         cost_mb_intra <= !inter_wins;
         if (inter_wins) begin

@@ -6,6 +6,8 @@ module tq_inter (
     clk,
     rst_n,
     cost_mb_start,
+    cost_mb_abort,
+    cost_mb_drop,
     cost_mb_pick,
     cost_mb_intra,
     ipred_ready,
@@ -111,7 +113,6 @@ module tq_inter (
   localparam integer NZ_LUMA_W = LUMA_BLKS * TQ_NZ_BITS;
   localparam integer NZ_CHROMA_W = CHROMA_BLKS * TQ_NZ_BITS;
   localparam integer CNT_W = 5;
-  localparam integer LR_W = TQ_LAMBDA_BITS + TQ_RATE_BITS - TQ_LR_SHIFT;
   localparam integer ROW_W = 128;
   localparam integer GRPS = 8;  // four luma row groups, four chroma half groups
   localparam integer GRP_W = 3;
@@ -135,6 +136,8 @@ module tq_inter (
 
   // stage-2 control
   input wire cost_mb_start;
+  input wire cost_mb_abort;
+  input wire cost_mb_drop;
   input wire cost_mb_pick;
   input wire cost_mb_intra;
   input wire ipred_ready;
@@ -266,7 +269,9 @@ module tq_inter (
   reg [BUF_W-1:0] ctx_cbuf[0:1];
 
   wire chroma_left = |cmode_left;
-  wire cand_left = (cand_next < cand_total);
+  // An aborted MB runs its chroma modes, so a chroma buffer is always handed on, but no
+  // further candidate
+  wire cand_left = (cand_next < cand_total) && !cost_mb_abort;
   wire job_pending = mb_act && (chroma_left || cand_left);
   wire next_inter = !chroma_left;
   wire [1:0] next_mode = cmode_left[0] ? 2'd0 : cmode_left[1] ? 2'd1 : cmode_left[2] ? 2'd2 : 2'd3;
@@ -932,6 +937,7 @@ module tq_inter (
       .cost_mb_start (cost_mb_start),
       .cost_mb_pick  (cost_mb_pick),
       .cost_mb_intra (cost_mb_intra),
+      .cost_mb_drop  (cost_mb_drop),
       .jobs_idle     (mb_act && !job_pending && !iss_act && (ctx_busy == 2'b00)),
       .job_ready     (ctx_ready[fin_ctx]),
       .job_inter     (ctx_inter[fin_ctx]),

@@ -8,6 +8,7 @@ module tq_inter_fin (
     cost_mb_start,
     cost_mb_pick,
     cost_mb_intra,
+    cost_mb_drop,
     jobs_idle,
     job_ready,
     job_inter,
@@ -89,6 +90,7 @@ module tq_inter_fin (
   input wire cost_mb_start;
   input wire cost_mb_pick;
   input wire cost_mb_intra;
+  input wire cost_mb_drop;
 
   // oldest job, shown for context fin_ctx
   input wire jobs_idle;
@@ -147,10 +149,10 @@ module tq_inter_fin (
 
   function [TQ_RATE_BITS-1:0] sat_add;
     input [TQ_RATE_BITS-1:0] a;
-    input [TQ_RATE_BITS-1:0] b;
+    input [TQ_RATE_BITS-1:0] addend;
     reg [TQ_RATE_BITS:0] s;
     begin
-      s = {1'b0, a} + {1'b0, b};
+      s = {1'b0, a} + {1'b0, addend};
       sat_add = s[TQ_RATE_BITS] ? {TQ_RATE_BITS{1'b1}} : s[TQ_RATE_BITS-1:0];
     end
   endfunction
@@ -339,6 +341,15 @@ module tq_inter_fin (
       end else begin
         lfree_next[job_lbuf] = 1'b1;
         cfree_next[job_cbuf] = 1'b1;
+      end
+    end
+    // winners of an MB dropped after its decision
+    if (cost_mb_drop) begin
+      if (!cost_mb_intra) begin
+        lfree_next[inter_p_lbuf] = 1'b1;
+        cfree_next[inter_p_cbuf] = 1'b1;
+      end else if (c_best_v) begin
+        cfree_next[inter_c_buf] = 1'b1;
       end
     end
     // losers at the MB decision

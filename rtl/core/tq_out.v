@@ -5,6 +5,7 @@
 module tq_out (
     clk,
     rst_n,
+    instance_id,
     cost_h_valid,
     out_h_ready,
     cost_h_qid,
@@ -34,6 +35,11 @@ module tq_out (
     out_cfree,
     out_dq_retire,
     out_dq_qid,
+    regs_abort_valid,
+    regs_abort_stream,
+    regs_abort_tag,
+    regs_abort_gen,
+    out_mk_hold,
     m_rec_tvalid,
     m_rec_tready,
     m_rec_tdata,
@@ -51,6 +57,10 @@ module tq_out (
   localparam integer QID_W = 2;
   localparam integer BEAT_W = 6;
   localparam integer HDR_ID_W = 36;  // kind to generation
+  localparam integer MK_W = TQ_GEN_W + TQ_TAG_W + TQ_STREAM_W;
+  localparam integer MK_DEPTH = 32;
+  localparam integer MK_AW = 5;
+  localparam [MK_AW:0] MK_HOLD = 6'd8;
 
   // record beats
   localparam [BEAT_W-1:0] RB_HDR = 6'd0;
@@ -71,6 +81,7 @@ module tq_out (
 
   input wire clk;
   input wire rst_n;
+  input wire [TQ_ID_W-1:0] instance_id;
 
   // handoff
   input wire cost_h_valid;
@@ -107,6 +118,13 @@ module tq_out (
   output reg out_dq_retire;
   output reg [QID_W-1:0] out_dq_qid;
 
+  // abort
+  input wire regs_abort_valid;
+  input wire [TQ_STREAM_W-1:0] regs_abort_stream;
+  input wire [TQ_TAG_W-1:0] regs_abort_tag;
+  input wire [TQ_GEN_W-1:0] regs_abort_gen;
+  output wire out_mk_hold;
+
   // streams
   output reg m_rec_tvalid;
   input wire m_rec_tready;
@@ -126,7 +144,8 @@ module tq_out (
     integer s;
     begin
       // raster position of each scan position, scan 0 in the low nibble
-      order = 64'hFEB7_ADC9_6325_8410;
+      order  = 64'hFEB7_ADC9_6325_8410;
+      zigzag = {TQ_BLKLEV_W{1'b0}};
       for (s = 0; s < 16; s = s + 1) begin
         zigzag[TQ_LEV_BITS*s+:TQ_LEV_BITS] = raster[TQ_LEV_BITS*order[4*s+:4]+:TQ_LEV_BITS];
       end
@@ -142,33 +161,90 @@ module tq_out (
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Abort markers
+  // ---------------------------------------------------------------------------
+  // Every accepted abort queues one marker. A marker leaves on both outputs once the MB in
+  // stage 3 is done, ahead of any later handoff.
+  reg  [ MK_W-1:0] mk_fifo                  [0:MK_DEPTH-1];
+  reg  [MK_AW-1:0] mk_wr;
+  reg  [MK_AW-1:0] mk_rd;
+  reg  [  MK_AW:0] mk_count;
+  reg              mk_item;
+  wire             mk_pop;
+  wire [ MK_W-1:0] mk_head = mk_fifo[mk_rd];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mk_wr    <= {MK_AW{1'b0}};
+      mk_rd    <= {MK_AW{1'b0}};
+      mk_count <= {(MK_AW + 1) {1'b0}};
+    end else begin
+      if (regs_abort_valid) mk_wr <= mk_wr + 1'b1;
+      if (mk_pop) mk_rd <= mk_rd + 1'b1;
+      mk_count <= mk_count + {{MK_AW{1'b0}}, regs_abort_valid} - {{MK_AW{1'b0}}, mk_pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (regs_abort_valid) begin
+      mk_fifo[mk_wr] <= {regs_abort_gen, regs_abort_tag, regs_abort_stream};
+    end
+  end
+
+  assign out_mk_hold = (mk_count >= MK_HOLD);
+
+  reg [TQ_REC_W-1:0] mk_hdr;
+
+  always @(*) begin
+    mk_hdr = {TQ_REC_W{1'b0}};
+    mk_hdr[TQ_OH_KIND_LSB+:2] = TQ_KIND_ABORT;
+    mk_hdr[TQ_OH_STREAM_LSB+:TQ_STREAM_W] = mk_head[0+:TQ_STREAM_W];
+    mk_hdr[TQ_OH_TAG_LSB+:TQ_TAG_W] = mk_head[TQ_STREAM_W+:TQ_TAG_W];
+    mk_hdr[TQ_OH_ID_LSB+:TQ_ID_W] = instance_id;
+    mk_hdr[TQ_OH_GEN_LSB+:TQ_GEN_W] = mk_head[TQ_STREAM_W+TQ_TAG_W+:TQ_GEN_W];
+  end
+
+  // ---------------------------------------------------------------------------
   // Handoff and release
   // ---------------------------------------------------------------------------
-  reg                 busy;
-  reg                 rec_act;
-  reg                 pix_act;
-  reg                 rec_sent;
-  reg                 pix_sent;
-  reg  [   QID_W-1:0] qid;
-  reg  [   BUF_W-1:0] lbuf;
-  reg  [   BUF_W-1:0] cbuf;
-  reg                 i16;
-  reg  [TQ_REC_W-1:0] hdr;
-  reg  [TQ_REC_W-1:0] modes;
-  reg  [TQ_REC_W-1:0] nz;
-  reg  [TQ_REC_W-1:0] mv;
-  reg  [TQ_REC_W-1:0] mvd;
-  reg  [  BEAT_W-1:0] rec_beat;
-  reg  [  BEAT_W-1:0] pix_beat;
+  reg busy;
+  reg rec_act;
+  reg pix_act;
+  reg rec_sent;
+  reg pix_sent;
+  reg [QID_W-1:0] qid;
+  reg [BUF_W-1:0] lbuf;
+  reg [BUF_W-1:0] cbuf;
+  reg i16;
+  reg [TQ_REC_W-1:0] hdr;
+  reg [TQ_REC_W-1:0] modes;
+  reg [TQ_REC_W-1:0] nz;
+  reg [TQ_REC_W-1:0] mv;
+  reg [TQ_REC_W-1:0] mvd;
+  reg [BEAT_W-1:0] rec_beat;
+  reg [BEAT_W-1:0] pix_beat;
 
-  wire                take = cost_h_valid && !busy;
-  wire                rec_load = rec_act && (!m_rec_tvalid || m_rec_tready);
-  wire                pix_load = pix_act && (!m_pix_tvalid || m_pix_tready);
-  wire                rec_end = m_rec_tvalid && m_rec_tready && m_rec_tlast;
-  wire                pix_end = m_pix_tvalid && m_pix_tready && m_pix_tlast;
-  wire                both_sent = (rec_sent || rec_end) && (pix_sent || pix_end);
+  // An MB of the aborted picture is dropped when neither of its packets has raised TVALID
+  wire                abort_hit = regs_abort_valid && busy && !mk_item &&
+      hdr[TQ_OH_STREAM_LSB+:TQ_STREAM_W] == regs_abort_stream &&
+      hdr[TQ_OH_TAG_LSB+:TQ_TAG_W] == regs_abort_tag;
+  wire                s3_drop = abort_hit && rec_act && pix_act && rec_beat == {BEAT_W{1'b0}} &&
+      pix_beat == {BEAT_W{1'b0}};
 
-  assign out_h_ready = !busy;
+  // Markers go first, and the abort cycle itself takes no handoff, so stage 2 sees its
+  // MB marked before it can be handed on
+  wire mk_take = !busy && mk_count != {(MK_AW + 1) {1'b0}};
+  wire take = cost_h_valid && out_h_ready;
+  wire [BEAT_W-1:0] rec_last_beat = mk_item ? {BEAT_W{1'b0}} : RB_LAST;
+  wire [BEAT_W-1:0] pix_last_beat = mk_item ? {BEAT_W{1'b0}} : PB_LAST;
+  wire rec_load = rec_act && !s3_drop && (!m_rec_tvalid || m_rec_tready);
+  wire pix_load = pix_act && !s3_drop && (!m_pix_tvalid || m_pix_tready);
+  wire rec_end = m_rec_tvalid && m_rec_tready && m_rec_tlast;
+  wire pix_end = m_pix_tvalid && m_pix_tready && m_pix_tlast;
+  wire both_sent = (rec_sent || rec_end) && (pix_sent || pix_end);
+
+  assign out_h_ready = !busy && mk_count == {(MK_AW + 1) {1'b0}} && !regs_abort_valid;
+  assign mk_pop = busy && mk_item && both_sent;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -183,6 +259,7 @@ module tq_out (
       lbuf          <= {BUF_W{1'b0}};
       cbuf          <= {BUF_W{1'b0}};
       i16           <= 1'b0;
+      mk_item       <= 1'b0;
       out_lfree     <= {POOL_BUFS{1'b0}};
       out_cfree     <= {POOL_BUFS{1'b0}};
       out_dq_retire <= 1'b0;
@@ -192,8 +269,18 @@ module tq_out (
       out_cfree     <= {POOL_BUFS{1'b0}};
       out_dq_retire <= 1'b0;
 
-      if (take) begin
+      if (mk_take) begin
         busy     <= 1'b1;
+        mk_item  <= 1'b1;
+        rec_act  <= 1'b1;
+        pix_act  <= 1'b1;
+        rec_sent <= 1'b0;
+        pix_sent <= 1'b0;
+        rec_beat <= {BEAT_W{1'b0}};
+        pix_beat <= {BEAT_W{1'b0}};
+      end else if (take) begin
+        busy     <= 1'b1;
+        mk_item  <= 1'b0;
         rec_act  <= 1'b1;
         pix_act  <= 1'b1;
         rec_sent <= 1'b0;
@@ -207,18 +294,27 @@ module tq_out (
       end else begin
         if (rec_load) begin
           rec_beat <= rec_beat + 1'b1;
-          if (rec_beat == RB_LAST) rec_act <= 1'b0;
+          if (rec_beat == rec_last_beat) rec_act <= 1'b0;
         end
         if (pix_load) begin
           pix_beat <= pix_beat + 1'b1;
-          if (pix_beat == PB_LAST) pix_act <= 1'b0;
+          if (pix_beat == pix_last_beat) pix_act <= 1'b0;
         end
         if (rec_end) rec_sent <= 1'b1;
         if (pix_end) pix_sent <= 1'b1;
+        if (s3_drop) begin
+          rec_act  <= 1'b0;
+          pix_act  <= 1'b0;
+          rec_sent <= 1'b1;
+          pix_sent <= 1'b1;
+        end
 
         // both packets out: free the buffers and retire the entry, then
         // accept the next handoff
-        if (out_dq_retire) begin
+        if (mk_pop) begin
+          busy    <= 1'b0;
+          mk_item <= 1'b0;
+        end else if (out_dq_retire) begin
           busy <= 1'b0;
         end else if (busy && both_sent) begin
           out_lfree[lbuf] <= 1'b1;
@@ -231,7 +327,9 @@ module tq_out (
   end
 
   always @(posedge clk) begin
-    if (take) begin
+    if (mk_take) begin
+      hdr <= mk_hdr;
+    end else if (take) begin
       hdr   <= cost_h_hdr;
       modes <= cost_h_modes;
       nz    <= cost_h_nz;
@@ -288,7 +386,7 @@ module tq_out (
       m_rec_tlast  <= 1'b0;
     end else if (rec_load) begin
       m_rec_tvalid <= 1'b1;
-      m_rec_tlast  <= (rec_beat == RB_LAST);
+      m_rec_tlast  <= (rec_beat == rec_last_beat);
     end else if (m_rec_tready) begin
       m_rec_tvalid <= 1'b0;
       m_rec_tlast  <= 1'b0;
@@ -329,7 +427,7 @@ module tq_out (
       m_pix_tlast  <= 1'b0;
     end else if (pix_load) begin
       m_pix_tvalid <= 1'b1;
-      m_pix_tlast  <= (pix_beat == PB_LAST);
+      m_pix_tlast  <= (pix_beat == pix_last_beat);
     end else if (m_pix_tready) begin
       m_pix_tvalid <= 1'b0;
       m_pix_tlast  <= 1'b0;

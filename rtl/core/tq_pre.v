@@ -38,6 +38,16 @@ module tq_pre (
     input  wire [31:0] regs_last_tag,
     input  wire [ 7:0] regs_tag_valid,
 
+    // Abort
+    input  wire       regs_abort_valid,
+    input  wire [2:0] regs_abort_stream,
+    input  wire [3:0] regs_abort_tag,
+    output wire       pre_abort_valid,
+    output wire [2:0] pre_abort_stream,
+    output wire [3:0] pre_abort_tag,
+    input  wire       regs_abort_ack,
+    input  wire       out_mk_hold,
+
     // Slot ring
     output wire         pre_s1_start,
     output wire         pre_s1_slot,
@@ -55,7 +65,9 @@ module tq_pre (
     output wire [  2:0] pre_s2_ncand,
     output wire [  6:0] pre_s2_flags,
     output wire [455:0] pre_s2_cand_hdr,
+    output wire         pre_s2_abort,
     input  wire         cost_s2_release,
+    input  wire         cost_s2_drop,
 
     // Buffer read ports
     input  wire [  3:0] cost_src_blk,
@@ -99,16 +111,18 @@ module tq_pre (
   localparam [5:0] LAST_PIX = PIX_BEATS[5:0] - 6'd1;
   localparam [4:0] LAST_PRED = PRED_BEATS[4:0];
 
-  localparam [1:0] SRC_DESC = 2'd0;
-  localparam [1:0] SRC_PIX = 2'd1;
-  localparam [1:0] SRC_SKIP = 2'd2;
-  localparam [1:0] SRC_WAIT = 2'd3;
+  localparam [2:0] SRC_DESC = 3'd0;
+  localparam [2:0] SRC_PIX = 3'd1;
+  localparam [2:0] SRC_SKIP = 3'd2;
+  localparam [2:0] SRC_WAIT = 3'd3;
+  localparam [2:0] SRC_DISCARD = 3'd4;
 
   localparam [2:0] CAND_IDLE = 3'd0;
   localparam [2:0] CAND_HEAD = 3'd1;
   localparam [2:0] CAND_BODY = 3'd2;
   localparam [2:0] CAND_STALE = 3'd3;
   localparam [2:0] CAND_FLUSH = 3'd4;
+  localparam [2:0] CAND_DISCARD = 3'd5;
 
   localparam [2:0] MAX_CANDS = TQ_MAX_CANDS[2:0];
 
@@ -125,16 +139,23 @@ module tq_pre (
   reg [1:0] slot_qid_q[0:SLOTS-1];
   reg [2:0] slot_ncand_q[0:SLOTS-1];
   reg [TQ_FLAG_W-1:0] slot_flags_q[0:SLOTS-1];
+  reg [2:0] slot_stream_q[0:SLOTS-1];
+  reg [3:0] slot_tag_q[0:SLOTS-1];
+  reg [SLOTS-1:0] slot_abort_q;
 
   // ---------------------------------------------------------------------------
   // MB being filled
   // ---------------------------------------------------------------------------
-  reg [1:0] src_state_q;
+  reg [2:0] src_state_q;
   reg [5:0] beat_q;
   reg mb_resp_q;
   reg mb_drop_q;
   reg mb_bad_q;
   reg mb_started_q;
+  reg mb_abort_q;
+  reg mb_in_order_q;
+  reg [2:0] mb_req_stream_q;
+  reg [3:0] mb_req_tag_q;
   reg [1:0] mb_qid_q;
   reg [2:0] mb_stream_q;
   reg [3:0] mb_tag_q;
@@ -150,29 +171,70 @@ module tq_pre (
   reg [1:0] cand_idx_q;
   reg [4:0] cand_beat_q;
   reg [CAND_AW-1:0] cand_addr_q;
+  reg cand_need_q;
+
+  // ---------------------------------------------------------------------------
+  // Aborted pictures and the current picture of the source stream
+  // ---------------------------------------------------------------------------
+  reg [TQ_STREAMS-1:0] ab_valid_q;
+  reg [TQ_TAG_W-1:0] ab_tag_q[0:TQ_STREAMS-1];
+  reg cur_valid_q;
+  reg cur_checked_q;
+  reg cur_done_q;
+  reg [2:0] cur_stream_q;
+  reg [3:0] cur_tag_q;
+  reg [7:0] cur_next_x_q;
+  reg [7:0] cur_next_y_q;
+  reg req_valid_q;
+  reg [2:0] req_stream_q;
+  reg [3:0] req_tag_q;
 
   // ---------------------------------------------------------------------------
   // Source acceptance
   // ---------------------------------------------------------------------------
-  // Gated with the reset as well, so that no descriptor reaches the queue while in reset
-  wire desc_ready = rst_n & (src_state_q == SRC_DESC) & ~slot_used_q[fill_ptr_q] & regs_dq_ready;
-  assign s_src_tready = desc_ready | (src_state_q == SRC_PIX) | (src_state_q == SRC_SKIP);
-
-  wire       src_beat = s_src_tvalid & s_src_tready;
-  wire       desc_take = src_beat & (src_state_q == SRC_DESC);
-  wire       pix_take = src_beat & (src_state_q == SRC_PIX);
-  wire       pix_last = (beat_q == LAST_PIX);
-  wire       pix_early = pix_take & s_src_tlast & ~pix_last;
-  wire       pix_unclosed = pix_take & ~s_src_tlast & pix_last;
-
   // Descriptor fields
+  wire [2:0] desc_stream = s_src_tdata[TQ_SD_STREAM_LSB+:TQ_STREAM_W];
+  wire [3:0] desc_tag = s_src_tdata[TQ_SD_TAG_LSB+:TQ_TAG_W];
   wire [7:0] desc_mbx = s_src_tdata[TQ_SD_MBX_LSB+:TQ_MBX_W];
   wire [7:0] desc_mby = s_src_tdata[TQ_SD_MBY_LSB+:TQ_MBY_W];
-  wire       desc_origin = (desc_mbx == 8'd0) & (desc_mby == 8'd0);
+  wire desc_origin = (desc_mbx == 8'd0) & (desc_mby == 8'd0);
+
+  // Descriptor against the aborted pictures and the current picture
+  wire desc_abort_now = regs_abort_valid & (regs_abort_stream == desc_stream) &
+      (regs_abort_tag == desc_tag);
+  wire desc_aborted = ~desc_origin & (desc_abort_now |
+      (ab_valid_q[desc_stream] & (ab_tag_q[desc_stream] == desc_tag)));
+  wire desc_same_pic = cur_valid_q & (desc_stream == cur_stream_q) & (desc_tag == cur_tag_q);
+  wire desc_in_order = ~cur_checked_q |
+      (~cur_done_q & (desc_mbx == cur_next_x_q) & (desc_mby == cur_next_y_q));
+  wire desc_bad = ~desc_origin & ~(desc_same_pic & desc_in_order);
+  wire cur_open = cur_valid_q & cur_checked_q & ~cur_done_q;
+
+  // Gated with the reset as well, so that no descriptor reaches the queue while in reset. A
+  // picture start waits while the abort markers back up, which bounds the marker queue.
+  wire desc_room = ~slot_used_q[fill_ptr_q] & regs_dq_ready & ~(desc_origin & out_mk_hold);
+  wire desc_ready = rst_n & (src_state_q == SRC_DESC) & (desc_aborted | desc_room);
+
+  // An internal abort request stops the source for the cycle or two regs takes to accept it
+  assign s_src_tready = ~req_valid_q & (desc_ready | (src_state_q == SRC_PIX) |
+      (src_state_q == SRC_SKIP) | (src_state_q == SRC_DISCARD));
+
+  wire src_beat = s_src_tvalid & s_src_tready;
+  wire desc_beat = src_beat & (src_state_q == SRC_DESC);
+  wire desc_take = desc_beat & ~desc_aborted;
+  wire desc_drop = desc_beat & desc_aborted;
+  wire pix_take = src_beat & (src_state_q == SRC_PIX);
+  wire pix_last = (beat_q == LAST_PIX);
+  wire pix_early = pix_take & s_src_tlast & ~pix_last;
+  wire pix_unclosed = pix_take & ~s_src_tlast & pix_last;
+
+  // A restart inside a picture aborts it at once. An MB out of order, of another stream or
+  // another picture is taken and dropped like one of the wrong length.
+  wire mal_restart = desc_take & desc_origin & cur_open;
 
   assign pre_desc_valid  = desc_take;
-  assign pre_desc_stream = s_src_tdata[TQ_SD_STREAM_LSB+:TQ_STREAM_W];
-  assign pre_desc_tag    = s_src_tdata[TQ_SD_TAG_LSB+:TQ_TAG_W];
+  assign pre_desc_stream = desc_stream;
+  assign pre_desc_tag    = desc_tag;
   assign pre_desc_mbx    = desc_mbx;
   assign pre_desc_mby    = desc_mby;
   assign pre_desc_slice  = s_src_tdata[TQ_SD_SLICE_BIT] | desc_origin;
@@ -182,6 +244,10 @@ module tq_pre (
   wire resp_take = regs_rsp_valid & (src_state_q != SRC_DESC) & ~mb_resp_q;
   wire resp_inside = ({1'b0, mb_x_q} < regs_rsp_width) & (mb_y_q < regs_rsp_height);
   wire resp_keep = resp_take & ~regs_rsp_drop & resp_inside;
+
+  wire abort_mb_now = regs_abort_valid & (regs_abort_stream == mb_stream_q) &
+      (regs_abort_tag == mb_tag_q);
+  wire mb_aborted = mb_abort_q | abort_mb_now;
 
   // ---------------------------------------------------------------------------
   // Candidate pairing
@@ -198,9 +264,13 @@ module tq_pre (
   wire group_names_mb = group_same_pic & (group_x == mb_x_q) & (group_y == mb_y_q);
   wire group_before = (group_y < mb_y_q) | ((group_y == mb_y_q) & (group_x < mb_x_q));
   wire group_old_pic = regs_tag_valid[group_stream] & ~group_age[TQ_TAG_W-1];
-  wire group_stale = group_same_pic ? group_before : group_old_pic;
+  wire group_aborted = ab_valid_q[group_stream] & (ab_tag_q[group_stream] == group_tag);
+  wire group_stale = group_aborted | (group_same_pic ? group_before : group_old_pic);
 
-  wire at_head = (cand_state_q == CAND_HEAD) & s_cand_tvalid;
+  // An aborted MB gives up its pairing, and groups of aborted pictures are taken between MBs
+  wire at_head = (cand_state_q == CAND_HEAD) & s_cand_tvalid & ~mb_abort_q;
+  wire cand_next = resp_take | cand_need_q;
+  wire idle_discard = (cand_state_q == CAND_IDLE) & ~cand_next & s_cand_tvalid & group_aborted;
   wire head_bind = at_head & group_names_mb;
   wire head_stale = at_head & ~group_names_mb & group_stale;
   wire head_missing = at_head & ~group_names_mb & ~group_stale;
@@ -222,10 +292,12 @@ module tq_pre (
   wire body_unclosed = body_take & ~s_cand_tlast & body_end;
   wire body_done = body_take & s_cand_tlast & body_end;
 
-  wire skip_take = s_cand_tvalid & ((cand_state_q == CAND_STALE) | (cand_state_q == CAND_FLUSH));
+  wire skip_take = s_cand_tvalid & ((cand_state_q == CAND_STALE) | (cand_state_q == CAND_FLUSH) |
+      (cand_state_q == CAND_DISCARD));
 
-  assign s_cand_tready = head_bind | head_stale | (cand_state_q == CAND_BODY) |
-      (cand_state_q == CAND_STALE) | (cand_state_q == CAND_FLUSH);
+  assign s_cand_tready = head_bind | head_stale | idle_discard | (cand_state_q == CAND_BODY) |
+      (cand_state_q == CAND_STALE) | (cand_state_q == CAND_FLUSH) |
+      (cand_state_q == CAND_DISCARD);
 
   wire framing = bind_bad_p | body_early | body_unclosed;
 
@@ -235,10 +307,16 @@ module tq_pre (
   wire slot_restart0 = pre_s1_start & ~pre_s1_slot;
   wire slot_restart1 = pre_s1_start & pre_s1_slot;
   wire [SLOTS-1:0] slot_restart = {slot_restart1, slot_restart0};
-  wire [SLOTS-1:0] drain_done = slot_drain_q & regs_ws_done & nbr_fetch_done & ~slot_restart;
+  // A stage-2 drop takes the queue release port first, and the other releases wait a cycle
+  wire s2_drop = cost_s2_release & cost_s2_drop;
+  wire [SLOTS-1:0] drain_done = slot_drain_q & regs_ws_done & nbr_fetch_done & ~slot_restart &
+      {SLOTS{~s2_drop}};
   wire             mb_finish = (src_state_q == SRC_WAIT) & mb_resp_q & (cand_state_q == CAND_IDLE) &
-      ~(|drain_done);
-  wire mb_good = ~mb_drop_q & ~mb_bad_q;
+      ~cand_need_q & ~(|drain_done) & ~s2_drop & ~req_valid_q;
+
+  // A malformed packet aborts the picture when it ends
+  wire mal_length = mb_finish & mb_bad_q;
+  wire mb_good = ~mb_drop_q & ~mb_bad_q & ~mb_aborted;
 
   reg s1_start_q;
   reg [1:0] s1_qid_q;
@@ -247,41 +325,52 @@ module tq_pre (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      src_state_q  <= SRC_DESC;
-      beat_q       <= 6'd0;
-      mb_resp_q    <= 1'b0;
-      mb_drop_q    <= 1'b0;
-      mb_bad_q     <= 1'b0;
-      mb_started_q <= 1'b0;
-      mb_qid_q     <= 2'd0;
-      mb_stream_q  <= 3'd0;
-      mb_tag_q     <= 4'd0;
-      mb_x_q       <= 8'd0;
-      mb_y_q       <= 8'd0;
-      mb_slice_q   <= 1'b0;
-      mb_ptype_q   <= 1'b0;
-      s1_start_q   <= 1'b0;
-      s1_qid_q     <= 2'd0;
-      s1_width_q   <= 9'd0;
-      s1_height_q  <= 8'd0;
+      src_state_q     <= SRC_DESC;
+      beat_q          <= 6'd0;
+      mb_resp_q       <= 1'b0;
+      mb_drop_q       <= 1'b0;
+      mb_bad_q        <= 1'b0;
+      mb_started_q    <= 1'b0;
+      mb_abort_q      <= 1'b0;
+      mb_in_order_q   <= 1'b0;
+      mb_req_stream_q <= 3'd0;
+      mb_req_tag_q    <= 4'd0;
+      mb_qid_q        <= 2'd0;
+      mb_stream_q     <= 3'd0;
+      mb_tag_q        <= 4'd0;
+      mb_x_q          <= 8'd0;
+      mb_y_q          <= 8'd0;
+      mb_slice_q      <= 1'b0;
+      mb_ptype_q      <= 1'b0;
+      s1_start_q      <= 1'b0;
+      s1_qid_q        <= 2'd0;
+      s1_width_q      <= 9'd0;
+      s1_height_q     <= 8'd0;
     end else begin
       s1_start_q <= resp_keep;
 
       // Source packet
       case (src_state_q)
         SRC_DESC: begin
+          if (desc_drop) begin
+            src_state_q <= s_src_tlast ? SRC_DESC : SRC_DISCARD;
+          end
           if (desc_take) begin
-            src_state_q  <= s_src_tlast ? SRC_WAIT : SRC_PIX;
-            beat_q       <= 6'd0;
-            mb_resp_q    <= 1'b0;
-            mb_drop_q    <= 1'b0;
-            mb_bad_q     <= s_src_tlast;
-            mb_started_q <= 1'b0;
-            mb_stream_q  <= pre_desc_stream;
-            mb_tag_q     <= pre_desc_tag;
-            mb_x_q       <= desc_mbx;
-            mb_y_q       <= desc_mby;
-            mb_slice_q   <= pre_desc_slice;
+            src_state_q     <= s_src_tlast ? SRC_WAIT : SRC_PIX;
+            beat_q          <= 6'd0;
+            mb_resp_q       <= 1'b0;
+            mb_drop_q       <= 1'b0;
+            mb_bad_q        <= s_src_tlast | desc_bad;
+            mb_started_q    <= 1'b0;
+            mb_abort_q      <= 1'b0;
+            mb_in_order_q   <= ~desc_bad;
+            mb_req_stream_q <= (desc_bad & cur_open) ? cur_stream_q : desc_stream;
+            mb_req_tag_q    <= (desc_bad & cur_open) ? cur_tag_q : desc_tag;
+            mb_stream_q     <= pre_desc_stream;
+            mb_tag_q        <= pre_desc_tag;
+            mb_x_q          <= desc_mbx;
+            mb_y_q          <= desc_mby;
+            mb_slice_q      <= pre_desc_slice;
           end
         end
         SRC_PIX: begin
@@ -303,12 +392,21 @@ module tq_pre (
             src_state_q <= SRC_WAIT;
           end
         end
+        SRC_DISCARD: begin
+          if (src_beat & s_src_tlast) begin
+            src_state_q <= SRC_DESC;
+          end
+        end
         default: begin
           if (mb_finish) begin
             src_state_q <= SRC_DESC;
           end
         end
       endcase
+
+      if (abort_mb_now & (src_state_q != SRC_DESC)) begin
+        mb_abort_q <= 1'b1;
+      end
 
       // Response
       if (resp_take) begin
@@ -348,7 +446,11 @@ module tq_pre (
       cand_addr_q  <= {CAND_AW{1'b0}};
       mb_ncand_q   <= 3'd0;
       mb_flags_q   <= {TQ_FLAG_W{1'b0}};
+      cand_need_q  <= 1'b0;
     end else begin
+      if (resp_take & (cand_state_q != CAND_IDLE)) begin
+        cand_need_q <= 1'b1;
+      end
       if (desc_take) begin
         mb_ncand_q <= 3'd0;
         mb_flags_q <= {TQ_FLAG_W{1'b0}};
@@ -356,12 +458,17 @@ module tq_pre (
 
       case (cand_state_q)
         CAND_IDLE: begin
-          if (resp_take) begin
+          if (cand_next) begin
             cand_state_q <= CAND_HEAD;
+            cand_need_q  <= 1'b0;
+          end else if (idle_discard & ~s_cand_tlast) begin
+            cand_state_q <= CAND_DISCARD;
           end
         end
         CAND_HEAD: begin
-          if (head_missing) begin
+          if (mb_abort_q) begin
+            cand_state_q <= CAND_IDLE;
+          end else if (head_missing) begin
             cand_state_q               <= CAND_IDLE;
             mb_flags_q[TQ_FLAG_NOCAND] <= 1'b1;
           end else if (head_stale) begin
@@ -412,6 +519,11 @@ module tq_pre (
             cand_state_q <= CAND_HEAD;
           end
         end
+        CAND_DISCARD: begin
+          if (skip_take & s_cand_tlast) begin
+            cand_state_q <= CAND_IDLE;
+          end
+        end
         default: begin
           if (skip_take & s_cand_tlast) begin
             cand_state_q <= CAND_IDLE;
@@ -429,14 +541,25 @@ module tq_pre (
       slot_used_q   <= {SLOTS{1'b0}};
       slot_filled_q <= {SLOTS{1'b0}};
       slot_drain_q  <= {SLOTS{1'b0}};
+      slot_abort_q  <= {SLOTS{1'b0}};
       fill_ptr_q    <= 1'b0;
       s2_ptr_q      <= 1'b0;
       for (i = 0; i < SLOTS; i = i + 1) begin
-        slot_qid_q[i]   <= 2'd0;
+        slot_qid_q[i] <= 2'd0;
         slot_ncand_q[i] <= 3'd0;
         slot_flags_q[i] <= {TQ_FLAG_W{1'b0}};
+        slot_stream_q[i] <= 3'd0;
+        slot_tag_q[i] <= 4'd0;
       end
     end else begin
+      // Filled MBs of an aborted picture are left to stage 2 to drop in order
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        if (regs_abort_valid & slot_filled_q[i] & (slot_stream_q[i] == regs_abort_stream) &
+            (slot_tag_q[i] == regs_abort_tag)) begin
+          slot_abort_q[i] <= 1'b1;
+        end
+      end
+
       if (s1_start_q) begin
         slot_used_q[fill_ptr_q] <= 1'b1;
       end
@@ -448,6 +571,9 @@ module tq_pre (
           slot_qid_q[fill_ptr_q]    <= mb_qid_q;
           slot_ncand_q[fill_ptr_q]  <= mb_ncand_q;
           slot_flags_q[fill_ptr_q]  <= mb_flags_q;
+          slot_stream_q[fill_ptr_q] <= mb_stream_q;
+          slot_tag_q[fill_ptr_q]    <= mb_tag_q;
+          slot_abort_q[fill_ptr_q]  <= 1'b0;
           fill_ptr_q                <= ~fill_ptr_q;
         end else begin
           slot_drain_q[fill_ptr_q] <= 1'b1;
@@ -463,6 +589,7 @@ module tq_pre (
 
       if (cost_s2_release) begin
         slot_filled_q[s2_ptr_q] <= 1'b0;
+        slot_abort_q[s2_ptr_q]  <= 1'b0;
         slot_used_q[s2_ptr_q]   <= 1'b0;
         s2_ptr_q                <= ~s2_ptr_q;
       end
@@ -474,11 +601,88 @@ module tq_pre (
   assign pre_s2_qid = slot_qid_q[s2_ptr_q];
   assign pre_s2_ncand = slot_ncand_q[s2_ptr_q];
   assign pre_s2_flags = slot_flags_q[s2_ptr_q];
+  assign pre_s2_abort = slot_abort_q[s2_ptr_q];
 
   // A started MB gives its entry back once the working-set fetch that reads it is over. No
   // descriptor is taken while its slot drains, so the entry is still the one in mb_qid_q.
-  assign pre_dq_drop = (|drain_done) | (mb_finish & ~mb_good & ~mb_drop_q & ~mb_started_q);
-  assign pre_dq_qid = mb_qid_q;
+  assign pre_dq_drop = s2_drop | (|drain_done) |
+      (mb_finish & ~mb_good & ~mb_drop_q & ~mb_started_q);
+  assign pre_dq_qid = s2_drop ? slot_qid_q[s2_ptr_q] : mb_qid_q;
+
+  // ---------------------------------------------------------------------------
+  // Aborted pictures, current picture and internal abort requests
+  // ---------------------------------------------------------------------------
+  wire [7:0] resp_next_x = mb_x_q + 8'd1;
+  wire resp_row_end = ({1'b0, resp_next_x} == regs_rsp_width);
+  wire resp_last = resp_row_end & ({1'b0, mb_y_q} + 9'd1 == {1'b0, regs_rsp_height});
+  wire       cur_resp = resp_take & mb_in_order_q & (mb_stream_q == cur_stream_q) &
+      (mb_tag_q == cur_tag_q);
+  wire       cur_abort = regs_abort_valid & (regs_abort_stream == cur_stream_q) &
+      (regs_abort_tag == cur_tag_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ab_valid_q    <= {TQ_STREAMS{1'b0}};
+      cur_valid_q   <= 1'b0;
+      cur_checked_q <= 1'b0;
+      cur_done_q    <= 1'b0;
+      cur_stream_q  <= 3'd0;
+      cur_tag_q     <= 4'd0;
+      cur_next_x_q  <= 8'd0;
+      cur_next_y_q  <= 8'd0;
+      req_valid_q   <= 1'b0;
+      req_stream_q  <= 3'd0;
+      req_tag_q     <= 4'd0;
+      for (i = 0; i < TQ_STREAMS; i = i + 1) begin
+        ab_tag_q[i] <= 4'd0;
+      end
+    end else begin
+      // a new picture of a stream ends its aborted record
+      if (desc_take & desc_origin) begin
+        ab_valid_q[desc_stream] <= 1'b0;
+      end
+      if (regs_abort_valid) begin
+        ab_valid_q[regs_abort_stream] <= 1'b1;
+        ab_tag_q[regs_abort_stream]   <= regs_abort_tag;
+      end
+
+      // position of the next MB of the current picture
+      if (desc_take & desc_origin) begin
+        cur_valid_q   <= 1'b1;
+        cur_checked_q <= 1'b0;
+        cur_done_q    <= 1'b0;
+        cur_stream_q  <= desc_stream;
+        cur_tag_q     <= desc_tag;
+      end else if (cur_abort) begin
+        cur_valid_q <= 1'b0;
+      end else if (cur_resp) begin
+        if (mb_x_q == 8'd0 && mb_y_q == 8'd0) begin
+          cur_checked_q <= ~regs_rsp_drop;
+        end
+        cur_next_x_q <= resp_row_end ? 8'd0 : resp_next_x;
+        cur_next_y_q <= resp_row_end ? mb_y_q + 8'd1 : mb_y_q;
+        cur_done_q   <= resp_last;
+      end
+
+      // one request at a time, held until regs takes it
+      if (regs_abort_ack) begin
+        req_valid_q <= 1'b0;
+      end
+      if (mal_restart) begin
+        req_valid_q  <= 1'b1;
+        req_stream_q <= cur_stream_q;
+        req_tag_q    <= cur_tag_q;
+      end else if (mal_length) begin
+        req_valid_q  <= 1'b1;
+        req_stream_q <= mb_req_stream_q;
+        req_tag_q    <= mb_req_tag_q;
+      end
+    end
+  end
+
+  assign pre_abort_valid  = req_valid_q;
+  assign pre_abort_stream = req_stream_q;
+  assign pre_abort_tag    = req_tag_q;
 
   // ---------------------------------------------------------------------------
   // Events
@@ -500,7 +704,7 @@ module tq_pre (
       ev_ignored_q   <= bind_ignored;
       ev_missing_q   <= missing;
       ev_framing_q   <= framing;
-      ev_malformed_q <= mb_finish & mb_bad_q;
+      ev_malformed_q <= (mb_finish & mb_bad_q) | mal_restart;
       ev_stream_q    <= mb_stream_q;
     end
   end

@@ -89,6 +89,10 @@ module tq_regs (
     input  wire          cost_perf_done,
     input  wire [  15:0] cost_perf_cycles,
     // abort
+    input  wire          pre_abort_valid,
+    input  wire [   2:0] pre_abort_stream,
+    input  wire [   3:0] pre_abort_tag,
+    output wire          regs_abort_ack,
     output wire          regs_abort_valid,
     output wire [   2:0] regs_abort_stream,
     output wire [   3:0] regs_abort_tag,
@@ -445,13 +449,17 @@ module tq_regs (
   // ---------------------------------------------------------------------------
   // Commit, generation, enable and picture state
   // ---------------------------------------------------------------------------
-  wire [2:0] abort_stream = pwdata[2:0];
-  wire [3:0] abort_tag = pwdata[ABORT_TAG_LSB+:TQ_TAG_W];
+  // A malformed-source abort from stage 1 waits while an ABORT write completes
   wire abort_write = write_done && hit_abort;
+  wire abort_internal = pre_abort_valid && !abort_write;
+  wire [2:0] abort_stream = abort_write ? pwdata[2:0] : pre_abort_stream;
+  wire [3:0] abort_tag = abort_write ? pwdata[ABORT_TAG_LSB+:TQ_TAG_W] : pre_abort_tag;
   wire abort_cur = cur_open_q[abort_stream] && cur_tag_q[abort_stream] == abort_tag;
   wire abort_prev = prev_open_q[abort_stream] && prev_tag_q[abort_stream] == abort_tag;
-  wire abort_accept = abort_write && (abort_cur || abort_prev);
+  wire abort_accept = (abort_write || abort_internal) && (abort_cur || abort_prev);
   wire abort_ignored = abort_write && !(abort_cur || abort_prev);
+
+  assign regs_abort_ack = abort_internal;
   wire commit_write = write_done && hit_s_commit && pwdata[0];
   wire commit_ignored = commit_write && pending_q[addr_stream];
 

@@ -243,6 +243,7 @@ module tq_top (
   wire cost_mb_pick;
   wire cost_mb_intra;
   wire cost_mb_abort;
+  wire cost_mb_drop;
   wire cost_la_take;
   wire [POOL_BUFS-1:0] cost_lfree;
   wire cost_pw_lev_en;
@@ -259,7 +260,6 @@ module tq_top (
   wire [BUF_W-1:0] cost_wb_lbuf;
   wire [BUF_W-1:0] cost_wb_cbuf;
   wire cost_h_valid;
-  wire cost_h_drop;
   wire [QID_W-1:0] cost_h_qid;
   wire [TQ_REC_W-1:0] cost_h_hdr;
   wire [TQ_REC_W-1:0] cost_h_modes;
@@ -701,6 +701,7 @@ module tq_top (
       .cost_mb_pick      (cost_mb_pick),
       .cost_mb_intra     (cost_mb_intra),
       .cost_mb_abort     (cost_mb_abort),
+      .cost_mb_drop      (cost_mb_drop),
       .pool_la_valid     (pool_la_valid),
       .pool_la_id        (pool_la_id),
       .cost_la_take      (cost_la_take),
@@ -725,7 +726,6 @@ module tq_top (
       .pool_wb_right_cb  (pool_wb_right_cb),
       .pool_wb_right_cr  (pool_wb_right_cr),
       .cost_h_valid      (cost_h_valid),
-      .cost_h_drop       (cost_h_drop),
       .out_h_ready       (out_h_ready),
       .cost_h_qid        (cost_h_qid),
       .cost_h_hdr        (cost_h_hdr),
@@ -748,6 +748,7 @@ module tq_top (
       .rst_n              (rst_sync_n),
       .cost_mb_start      (cost_mb_start),
       .cost_mb_abort      (cost_mb_abort),
+      .cost_mb_drop       (cost_mb_drop),
       .cost_mb_pick       (cost_mb_pick),
       .cost_mb_intra      (cost_mb_intra),
       .ipred_ready        (ipred_ready),
@@ -905,52 +906,51 @@ module tq_top (
   // Output formatter
   // ---------------------------------------------------------------------------
   tq_out u_out (
-      .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .instance_id  (instance_id),
-      .cost_h_valid (cost_h_valid),
-      .cost_h_drop  (cost_h_drop),
-      .out_h_ready  (out_h_ready),
-      .cost_h_qid   (cost_h_qid),
-      .cost_h_hdr   (cost_h_hdr),
-      .cost_h_modes (cost_h_modes),
-      .cost_h_nz    (cost_h_nz),
-      .cost_h_mv    (cost_h_mv),
-      .cost_h_mvd   (cost_h_mvd),
-      .cost_h_i16   (cost_h_i16),
-      .cost_h_lbuf  (cost_h_lbuf),
-      .cost_h_cbuf  (cost_h_cbuf),
-      .out_rd_lbuf  (out_rd_lbuf),
-      .out_rd_lblk  (out_rd_lblk),
-      .pool_rd_llev (pool_rd_llev),
-      .out_rd_cbuf  (out_rd_cbuf),
-      .out_rd_cblk  (out_rd_cblk),
-      .pool_rd_clev (pool_rd_clev),
-      .pool_rd_ldc  (pool_rd_ldc),
-      .pool_rd_cdc  (pool_rd_cdc),
-      .out_px_lbuf  (out_px_lbuf),
-      .out_px_row   (out_px_row),
-      .pool_px_lrow (pool_px_lrow),
-      .out_px_cbuf  (out_px_cbuf),
-      .out_px_crow  (out_px_crow),
-      .pool_px_crow (pool_px_crow),
-      .out_lfree    (out_lfree),
-      .out_cfree    (out_cfree),
-      .out_dq_retire(out_dq_retire),
-      .out_dq_qid   (out_dq_qid),
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .instance_id      (instance_id),
+      .cost_h_valid     (cost_h_valid),
+      .out_h_ready      (out_h_ready),
+      .cost_h_qid       (cost_h_qid),
+      .cost_h_hdr       (cost_h_hdr),
+      .cost_h_modes     (cost_h_modes),
+      .cost_h_nz        (cost_h_nz),
+      .cost_h_mv        (cost_h_mv),
+      .cost_h_mvd       (cost_h_mvd),
+      .cost_h_i16       (cost_h_i16),
+      .cost_h_lbuf      (cost_h_lbuf),
+      .cost_h_cbuf      (cost_h_cbuf),
+      .out_rd_lbuf      (out_rd_lbuf),
+      .out_rd_lblk      (out_rd_lblk),
+      .pool_rd_llev     (pool_rd_llev),
+      .out_rd_cbuf      (out_rd_cbuf),
+      .out_rd_cblk      (out_rd_cblk),
+      .pool_rd_clev     (pool_rd_clev),
+      .pool_rd_ldc      (pool_rd_ldc),
+      .pool_rd_cdc      (pool_rd_cdc),
+      .out_px_lbuf      (out_px_lbuf),
+      .out_px_row       (out_px_row),
+      .pool_px_lrow     (pool_px_lrow),
+      .out_px_cbuf      (out_px_cbuf),
+      .out_px_crow      (out_px_crow),
+      .pool_px_crow     (pool_px_crow),
+      .out_lfree        (out_lfree),
+      .out_cfree        (out_cfree),
+      .out_dq_retire    (out_dq_retire),
+      .out_dq_qid       (out_dq_qid),
       .regs_abort_valid (regs_abort_valid),
       .regs_abort_stream(regs_abort_stream),
       .regs_abort_tag   (regs_abort_tag),
       .regs_abort_gen   (regs_abort_gen),
       .out_mk_hold      (out_mk_hold),
-      .m_rec_tvalid (m_rec_tvalid),
-      .m_rec_tready (m_rec_tready),
-      .m_rec_tdata  (m_rec_tdata),
-      .m_rec_tlast  (m_rec_tlast),
-      .m_pix_tvalid (m_pix_tvalid),
-      .m_pix_tready (m_pix_tready),
-      .m_pix_tdata  (m_pix_tdata),
-      .m_pix_tlast  (m_pix_tlast)
+      .m_rec_tvalid     (m_rec_tvalid),
+      .m_rec_tready     (m_rec_tready),
+      .m_rec_tdata      (m_rec_tdata),
+      .m_rec_tlast      (m_rec_tlast),
+      .m_pix_tvalid     (m_pix_tvalid),
+      .m_pix_tready     (m_pix_tready),
+      .m_pix_tdata      (m_pix_tdata),
+      .m_pix_tlast      (m_pix_tlast)
   );
 
 endmodule

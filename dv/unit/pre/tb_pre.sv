@@ -329,11 +329,25 @@ module tb_pre;
   logic         pre_ev_cand_framing;
   logic         pre_ev_src_malformed;
   logic [  2:0] pre_ev_stream;
+  logic         regs_abort_valid = 1'b0;
+  logic [  2:0] regs_abort_stream = '0;
+  logic [  3:0] regs_abort_tag = '0;
+  logic         pre_abort_valid;
+  logic [  2:0] pre_abort_stream;
+  logic [  3:0] pre_abort_tag;
+  logic         regs_abort_ack;
+  logic         out_mk_hold = 1'b0;
+  logic         pre_s2_abort;
+  logic         cost_s2_drop = 1'b0;
+
+  // internal abort requests are taken at once
+  assign regs_abort_ack = pre_abort_valid;
 
   tq_pre dut (.*);
 
   pre_model model;
   int errors = 0;
+  int mbs_checked = 0;
 
   function automatic void fail(string what);
     errors++;
@@ -557,6 +571,7 @@ module tb_pre;
         end
       end
       @(negedge clk);
+      mbs_checked++;
       cost_s2_release = 1'b1;
       @(negedge clk);
       cost_s2_release = 1'b0;
@@ -605,8 +620,8 @@ module tb_pre;
     $display("tb_pre: %0d MBs, %0d kept, %0d starts, %0d groups with %0d stale, %0d queue drops",
              model.mbs.size(), kept_seen, start_seen, model.groups.size(), model.stale_groups,
              dq_drops);
-    if (errors == 0) $display("tb_pre: PASS");
-    else $fatal(1, "tb_pre: FAIL with %0d errors", errors);
+    $display("tb_pre: %0d passed, %0d failed", (errors == 0) ? mbs_checked : 0, errors);
+    if (errors != 0) $fatal(1, "tb_pre: %0d errors", errors);
     $finish;
   end
 
