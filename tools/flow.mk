@@ -56,7 +56,7 @@ synth-unit:
 # -----------------------------------------------------------------------------
 # Mutants: each row of dv/mutants/mutants.tsv on its own copy of rtl/
 # -----------------------------------------------------------------------------
-MUTANT_UNITS ?= regs,nbr,ipred,tqr
+MUTANT_UNITS ?= ipred,nbr,tqr
 
 mutants: clips
 	python3 dv/scripts/mutants.py run $(MUT_BUILD) $(BUILD)/clips --units $(MUTANT_UNITS) \

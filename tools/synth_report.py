@@ -38,26 +38,20 @@ def field(text, name, source):
     return float(match.group(1))
 
 
-def instance(pin):
-    """Hierarchical instance of a pin, without the cell and pin name."""
-    name = CLEAN_NAME.sub("", pin)
-    if "." not in name:
-        return "(port)" if "/" not in pin else "tq_top"
-    return name
-
-
-def unit(pin):
+def unit(pin, top):
     """The unit path of a pin: its leading instance names, as u_cost.u_tqr."""
-    name = instance(pin)
-    if name in ("(port)", "tq_top"):
-        return name
+    name = CLEAN_NAME.sub("", pin)
+    if "/" not in pin:
+        return "(port)"
+    if "." not in name:
+        return top
     parts = []
     for part in name.split(".")[:-1]:
         if not re.match(r"(u|g)_", part):
             break
         parts.append(part)
     kept = [p for p in parts if p.startswith("u_")]
-    return ".".join(kept) if kept else "tq_top"
+    return ".".join(kept) if kept else top
 
 
 def macro_ports(libs):
@@ -152,22 +146,24 @@ def main():
     lines.append("%9s  %-40s %-40s %s" % ("slack", "start", "end", "units"))
     for start, end, slack in est_paths:
         lines.append("%9.1f  %-40s %-40s %s -> %s" % (float(slack), CLEAN_NAME.sub("", start),
-                                                     CLEAN_NAME.sub("", end), unit(start),
-                                                     unit(end)))
+                                                     CLEAN_NAME.sub("", end), unit(start, top),
+                                                     unit(end, top)))
     lines.append("")
     lines.append("Ten worst paths, ideal clock, before repair (bits of one bus together):")
     lines.append("%9s  %-40s %-44s %5s  %s" % ("slack", "start", "end", "ends", "units"))
     for slack, start, end, count in worst:
         lines.append("%9.1f  %-40s %-44s %5d  %s -> %s" % (slack, CLEAN_NAME.sub("", start),
                                                           CLEAN_NAME.sub("", end), count,
-                                                          unit(start), unit(end)))
+                                                          unit(start, top), unit(end, top)))
     problems = ["flop array over %d bits: %s" % (FLOP_ARRAY_BITS, line.strip()) for line in big]
     problems += ["macro with more than one port: %s" % cell for cell in multi]
     if est_slack < 0:
         problems.append("the clock of %d ps is missed by %d ps by the layout estimate"
                         % (period, -est_slack))
     lines.append("")
-    lines += ["FAIL: " + problem for problem in problems] or ["PASS: clock met, macros one-port"]
+    lines += ["FAIL: " + problem for problem in problems] or [
+        "PASS: clock met by the layout estimate, no flop array over %d bits, %d one-port macros"
+        % (FLOP_ARRAY_BITS, sum(macros.values()))]
     print("\n".join(lines))
     return 1 if problems else 0
 
