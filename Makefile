@@ -42,3 +42,6 @@ elab:
 
 clean:
 	rm -rf $(BUILD)
+
+# Synthesis and mutant runs
+include tools/flow.mk
