@@ -60,9 +60,9 @@ module tb;
   // ---------------------------------------------------------------------------
   // Test
   // ---------------------------------------------------------------------------
-  tq_env   env;
-  tq_tests tests;
-  longint  max_cycles = 20_000_000;
+  tq_env env;
+  tq_ctrl_tests tests;
+  longint max_cycles = 20_000_000;
 
   initial begin
     string name;

@@ -9,8 +9,9 @@ class tq_apb_master;
   virtual tq_apb_if vif;
   virtual tq_sys_if sys;
   bit               busy;
-  int               max_wait = 200;
+  int               max_wait                                                 = 200;
   longint           accesses;
+  int               last_waits;  // access-phase cycles of the last transfer
 
   function new(virtual tq_apb_if vif, virtual tq_sys_if sys);
     this.vif = vif;
@@ -55,8 +56,9 @@ class tq_apb_master;
     end while (!vif.drv_cb.pready && waits < max_wait);
     if (!vif.drv_cb.pready)
       tq_tb_report::note_fail($sformatf("APB access to 0x%05h never completed", addr));
-    rdata = vif.drv_cb.prdata;
-    err   = vif.drv_cb.pslverr;
+    rdata      = vif.drv_cb.prdata;
+    err        = vif.drv_cb.pslverr;
+    last_waits = waits;
     idle();
     accesses++;
     busy = 1'b0;
@@ -75,11 +77,23 @@ endclass
 // -----------------------------------------------------------------------------
 // Stream packet
 // -----------------------------------------------------------------------------
+class tq_group_info;
+  int stream;
+  int tag;
+  int mbx;
+  int mby;
+  int count;
+  bit framing_ok;
+  tq_mb_in mb;  // MB whose candidates the group carries
+endclass
+
 class tq_packet #(
     int W = 64
 );
-  bit [W-1:0] beats[$];
-  tq_mb_in    mb;
+  bit           [W-1:0] beats                                                       [$];
+  tq_mb_in              mb;
+  tq_group_info         group;
+  bit                   malformed;  // source packet of a length other than 49 beats
 endclass
 
 // -----------------------------------------------------------------------------
@@ -89,20 +103,20 @@ class tq_stream_driver #(
     int W = 64
 );
   virtual tq_axis_tx_if #(W) vif;
-  virtual tq_sys_if          sys;
-  string                     name;
-  int                        gap_pct;
-  bit                        hold_in_reset = 1'b1;
-  tq_packet #(W)             pkt_q[$];
-  tq_mb_in                   sent[$];  // presented, descriptor not yet taken
-  tq_packet #(W)             cur;
-  int                        beat;
-  bit                        valid_q;
-  longint                    handshakes;
-  longint                    packets_done;
-  int                        packets_lost;
-  bit                        flush_req;  // drop the queue at the next reset
-  bit                        hold;  // test holds the next packet back
+  virtual tq_sys_if sys;
+  string name;
+  int gap_pct;
+  bit hold_in_reset = 1'b1;
+  tq_packet #(W) pkt_q[$];
+  tq_mb_in sent[$];  // presented, descriptor not yet taken
+  tq_packet #(W) cur;
+  int beat;
+  bit valid_q;
+  longint handshakes;
+  longint packets_done;
+  int packets_lost;
+  bit flush_req;  // drop the queue at the next reset
+  bit hold;  // test holds the next packet back
 
   function new(string name, virtual tq_axis_tx_if #(W) vif, virtual tq_sys_if sys);
     this.name = name;
@@ -185,18 +199,18 @@ endclass
 typedef class tq_scoreboard;
 
 class tq_out_monitor;
-  virtual tq_axis_rx_if #(128) vif;
-  virtual tq_sys_if            sys;
-  tq_scoreboard                sb;
-  tq_tb_knobs                  knobs;
-  bit                          is_pix;
-  bit [127:0]                  partial[$];
-  longint                      first_cycle;
-  bit                          ready_q;
-  int                          stall_left;
-  bit                          force_stall;
-  longint                      beats;
-  longint                      headers[$];  // cycle of every packet's first beat
+  virtual tq_axis_rx_if #(128)         vif;
+  virtual tq_sys_if                    sys;
+  tq_scoreboard                        sb;
+  tq_tb_knobs                          knobs;
+  bit                                  is_pix;
+  bit                          [127:0] partial     [$];
+  longint                              first_cycle;
+  bit                                  ready_q;
+  int                                  stall_left;
+  bit                                  force_stall;
+  longint                              beats;
+  longint                              headers     [$];  // cycle of every packet's first beat
 
   function new(bit is_pix, virtual tq_axis_rx_if #(128) vif, virtual tq_sys_if sys,
                tq_scoreboard sb, tq_tb_knobs knobs);

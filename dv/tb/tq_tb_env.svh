@@ -65,7 +65,7 @@ class tq_firmware;
 
   task program_bank(int bank, tq_bank_cfg cfg);
     bit [31:0] scalars[  9];
-    bit [31:0] words[512];
+    bit [31:0] words  [512];
     cfg.scalar_words(scalars);
     cfg.table_words(words);
     for (int i = 0; i < 9; i++) write(tq_regmap::bank_reg(bank, i), scalars[i]);
@@ -125,7 +125,7 @@ class tq_env;
   tq_out_monitor          pix_mon;
   tq_scoreboard           sb;
   string                  test_name;
-  int                     tags[8];
+  int                     tags      [8];
 
   function new(string test_name, virtual tq_sys_if sys, virtual tq_apb_if apb_vif,
                virtual tq_axis_tx_if #(64) src_vif, virtual tq_axis_tx_if #(128) cand_vif,
@@ -140,6 +140,7 @@ class tq_env;
     cand           = new("candidate", cand_vif, sys);
     sb             = new(apb_vif, src_vif, sys, src, model);
     sb.instance_id = sys.instance_id;
+    sb.cand_drv    = cand;
     fw             = new(apb, sb, sys);
     rec_mon        = new(1'b0, rec_vif, sys, sb, knobs);
     pix_mon        = new(1'b1, pix_vif, sys, sb, knobs);
@@ -169,14 +170,42 @@ class tq_env;
     return tags[stream];
   endfunction
 
-  function void send_mb(tq_mb_in mb);
-    tq_packet #(64)  sp = new();
-    tq_packet #(128) cp = new();
+  // Group header beat and pairing record of an MB's own group
+  static function tq_group_info group_of(tq_mb_in mb);
+    tq_group_info g = new();
+    g.stream     = mb.stream;
+    g.tag        = mb.tag;
+    g.mbx        = mb.mbx;
+    g.mby        = mb.mby;
+    g.count      = mb.ncand;
+    g.framing_ok = 1'b1;
+    g.mb         = mb;
+    return g;
+  endfunction
+
+  function void send_source(tq_mb_in mb);
+    tq_packet #(64) sp = new();
     mb.src_beats(sp.beats);
-    mb.cand_beats(cp.beats);
     sp.mb = mb;
     src.push(sp);
+  endfunction
+
+  function void send_group(tq_mb_in mb);
+    tq_packet #(128) cp = new();
+    mb.cand_beats(cp.beats);
+    cp.group = group_of(mb);
+    send_group_packet(cp);
+  endfunction
+
+  // A group as built by the caller, framing included
+  function void send_group_packet(tq_packet#(128) cp);
     cand.push(cp);
+    sb.note_group(cp.group);
+  endfunction
+
+  function void send_mb(tq_mb_in mb);
+    send_source(mb);
+    send_group(mb);
   endfunction
 
   function void send(tq_picture pic);

@@ -9,8 +9,12 @@ package tq_tb_pkg;
   // ---------------------------------------------------------------------------
   // Flag positions (interface Tables 6 and 13)
   // ---------------------------------------------------------------------------
+  localparam int TB_FLAG_NOCAND = 0;
   localparam int TB_FLAG_IGNORED = 1;
   localparam int TB_ERR_CAND_IGNORED = 0;
+  localparam int TB_ERR_CAND_MISSING = 1;
+  localparam int TB_ERR_CAND_FRAMING = 2;
+  localparam int TB_ERR_SRC_MALFORMED = 3;
   localparam int TB_ERR_ABORT_IGNORED = 5;
   localparam int TB_ERR_MB_DROPPED = 4;
   localparam int TB_ERR_WRITE_REJECT = 6;
@@ -22,5 +26,7 @@ package tq_tb_pkg;
   `include "tq_tb_sb.svh"
   `include "tq_tb_env.svh"
   `include "tq_tb_tests.svh"
+  `include "tq_tb_me.svh"
+  `include "tq_tb_tests_ctrl.svh"
 
 endpackage

@@ -126,15 +126,28 @@ endclass
 // -----------------------------------------------------------------------------
 // Per-MB entry and per-stream mirror
 // -----------------------------------------------------------------------------
+typedef enum int {
+  PAIR_BOUND,
+  PAIR_MISSING,
+  PAIR_FRAMING
+} tq_pair_e;
+
 class tq_sb_entry;
   tq_mb_in  mb;
   int       stream;
   int       tag;
   int       bank;
   int       gen;
+  longint   seq;  // order of acceptance
+  tq_pair_e pairing;
+  int       ncand;  // candidates of the bound group
   tq_mb_out exp;
   bit       rec_done;
   bit       pix_done;
+  bit       rec_sent;
+  bit       pix_sent;
+  bit       rec_dropped;  // removed by an abort marker on the record output
+  bit       pix_dropped;
 endclass
 
 class tq_stream_mirror;
@@ -150,7 +163,7 @@ class tq_stream_mirror;
   int     dropped;
   bit     reject_seen;
   bit     ignored_seen;
-  int     open_tags[$];
+  int     open_tags                                                            [$];
   bit     open_unknown;  // a dropped picture started, whose end is not defined
   longint changed;  // cycle of the last mirrored change
 
@@ -165,26 +178,27 @@ endclass
 // Scoreboard
 // -----------------------------------------------------------------------------
 class tq_scoreboard;
-  virtual tq_apb_if           apb_vif;
+  virtual tq_apb_if apb_vif;
   virtual tq_axis_tx_if #(64) src_vif;
-  virtual tq_sys_if           sys;
-  tq_stream_driver #(64)      src_drv;
-  tq_model                    model;
-  int                         instance_id;
+  virtual tq_sys_if sys;
+  tq_stream_driver #(64) src_drv;
+  tq_stream_driver #(128) cand_drv;
+  tq_model model;
+  int instance_id;
 
   tq_stream_mirror st[8];
-  tq_bank_cfg      bank_cfg[16];
-  bit [31:0]       bank_scalar[16][9];
-  bit [31:0]       bank_table[16][512];
-  int              bank_inflight[16];
-  longint          bank_free[16];
+  tq_bank_cfg bank_cfg[16];
+  bit [31:0] bank_scalar[16][9];
+  bit [31:0] bank_table[16][512];
+  int bank_inflight[16];
+  longint bank_free[16];
 
   tq_sb_entry cur_src;
-  int         src_beat;
+  int src_beat;
   tq_sb_entry rec_q[$];
   tq_sb_entry pix_q[$];
 
-  int     pic_gen[int];  // stream x 16 + tag
+  int pic_gen[int];  // stream x 16 + tag
   longint last_progress;
   longint mbs_accepted;
   longint mbs_dropped;
@@ -193,27 +207,55 @@ class tq_scoreboard;
 
   // sticky flags that an event has set and no clear has removed since
   bit [8:0] err_must;
-  bit       ignored_sent;  // candidates sent with an I-picture MB
-  longint   err_must_cycle[9];
+  bit ignored_sent;  // candidates sent with an I-picture MB
+  longint err_must_cycle[9];
 
   // observations for the tests
-  int         starts_gen[$];  // generation of every picture start
+  int starts_gen[$];  // generation of every picture start
   tq_sb_entry last_desc;
-  int         races_commit;
-  int         races_ctrl;
-  int         mb_types[8];
-  int         qp_seen[64];
-  int         i16_plane;
-  int         chroma_plane;
+  longint last_desc_cycle;
+  int races_abort;
+  bit trace;  // print every MB taken and every packet seen
+  int races_commit;
+  int races_ctrl;
+  int mb_types[8];
+  int type_at[int];  // mb_type of the latest record at pos_key()
+  int qp_seen[64];
+  int i16_plane;
+  int chroma_plane;
 
   // accepted aborts, by stream x 16 + tag
-  int         abort_gen[int];
-  bit         rec_marker_seen[int];
-  bit         pix_marker_seen[int];
-  int         rec_done_count[int];
-  int         pix_done_count[int];
-  int         aborts_ignored;
-  bit         abort_ignored_sent;
+  int abort_gen[int];
+  bit rec_marker_seen[int];
+  bit pix_marker_seen[int];
+  int rec_done_count[int];
+  int pix_done_count[int];
+  longint abort_seq[int];  // MBs accepted when the abort was taken
+  int aborts_ignored;
+  bit abort_ignored_sent;
+
+  // candidate groups in input order, for the pairing mirror
+  tq_group_info groups[$];
+  bit resync_groups;
+  longint seq;
+  int groups_bound;
+  int groups_stale;
+  int pair_missing;
+  int pair_framing;
+  bit missing_sent;
+  bit framing_sent;
+
+  // picture whose MBs are still entering, for the malformed-source rules
+  bit entering;
+  int ent_stream;
+  int ent_tag;
+  int ent_next;
+  int malformed_seen;
+  int malformed_planned;
+  bit malformed_sent;
+  bit pending_edge[8];  // commit pending before this edge's picture start
+  int gen_edge[8];  // generation before this edge's picture start
+  int races_bank;
 
   function new(virtual tq_apb_if apb_vif, virtual tq_axis_tx_if #(64) src_vif,
                virtual tq_sys_if sys, tq_stream_driver#(64) src_drv, tq_model model);
@@ -222,6 +264,7 @@ class tq_scoreboard;
     this.sys     = sys;
     this.src_drv = src_drv;
     this.model   = model;
+    trace        = $test$plusargs("SB_TRACE");
     reset();
   endfunction
 
@@ -244,7 +287,33 @@ class tq_scoreboard;
     rec_done_count.delete();
     pix_done_count.delete();
     abort_ignored_sent = 1'b0;
+    abort_seq.delete();
+    groups.delete();
+    resync_groups = 1'b1;
+    entering = 1'b0;
+    foreach (pending_edge[i]) pending_edge[i] = 1'b0;
     model.reset();
+  endfunction
+
+  // After a reset the candidate input restarts with the groups the driver
+  // still holds, none of whose beats has transferred.
+  function void resync();
+    groups.delete();
+    if (cand_drv != null) begin
+      if (cand_drv.cur != null && cand_drv.beat == 0 && cand_drv.cur.group != null)
+        groups.push_back(cand_drv.cur.group);
+      foreach (cand_drv.pkt_q[i])
+      if (cand_drv.pkt_q[i].group != null) groups.push_back(cand_drv.pkt_q[i].group);
+    end
+    resync_groups = 1'b0;
+  endfunction
+
+  function void note_group(tq_group_info group);
+    if (!resync_groups) groups.push_back(group);
+  endfunction
+
+  static function int pos_key(int stream, int tag, int mbx, int mby);
+    return ((16 * stream + tag) * 256 + mby) * 256 + mbx;
   endfunction
 
   function void progress();
@@ -287,6 +356,11 @@ class tq_scoreboard;
         reset();
         continue;
       end
+      if (resync_groups) resync();
+      foreach (pending_edge[i]) begin
+        pending_edge[i] = st[i].pending;
+        gen_edge[i] = st[i].gen;
+      end
 
       // The descriptor is handled ahead of the APB transfer of the same edge:
       // a picture start does not see a commit or S_CTRL write completing with it.
@@ -306,17 +380,93 @@ class tq_scoreboard;
       return;
     if (apb_vif.mon_cb.paddr == tq_regmap::stream_reg(stream, 'h04)) races_commit++;
     if (apb_vif.mon_cb.paddr == tq_regmap::stream_reg(stream, 'h00)) races_ctrl++;
+    if (apb_vif.mon_cb.paddr == 17'h00014 && apb_vif.mon_cb.pwdata[2:0] == stream) races_abort++;
+    if (st[stream].pending && ((apb_vif.mon_cb.paddr >= tq_regmap::bank_reg(
+            2 * stream, 0
+        ) && apb_vif.mon_cb.paddr < tq_regmap::bank_reg(
+            2 * stream + 2, 0
+        )) || (apb_vif.mon_cb.paddr >= tq_regmap::table_word(
+            2 * stream, 0
+        ) && apb_vif.mon_cb.paddr < tq_regmap::table_word(
+            2 * stream + 2, 0
+        ))))
+      races_bank++;
   endfunction
 
   function void source_beat(bit [63:0] data, bit last);
     if (src_beat == 0) descriptor(data);
     if (last) begin
-      tq_tb_report::check(src_beat == 48, $sformatf("source packet of %0d beats", src_beat + 1));
-      if (cur_src != null) decide(cur_src);
+      if (src_beat != 48) wrong_length();
+      else if (cur_src != null) decide(cur_src);
       cur_src  = null;
       src_beat = 0;
     end else begin
       src_beat++;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Malformed source packets
+  // ---------------------------------------------------------------------------
+  // A malformed packet aborts the picture it falls into, as an ABORT command
+  // would, and its own MB is dropped.
+  function void malformed_abort(int stream, int tag);
+    malformed_seen++;
+    malformed_sent = 1'b1;
+    must_set(TB_ERR_SRC_MALFORMED);
+    if (is_open(stream, tag) && !abort_gen.exists(16 * stream + tag)) take_abort(stream, tag);
+    if (entering && ent_stream == stream && ent_tag == tag) entering = 1'b0;
+  endfunction
+
+  function void wrong_length();
+    malformed_sent = 1'b1;
+    if (cur_src == null) return;
+    malformed_abort(cur_src.stream, cur_src.tag);
+    cur_src.rec_done = 1'b1;
+    cur_src.pix_done = 1'b1;
+    retire(cur_src);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Candidate pairing mirror
+  // ---------------------------------------------------------------------------
+  function bit group_stale(tq_group_info g, int stream, int tag, int addr, int width);
+    tq_stream_mirror m = st[g.stream];
+    if (abort_gen.exists(16 * g.stream + g.tag)) return 1'b1;
+    if (g.stream == stream && g.tag == tag) return g.mby * width + g.mbx < addr;
+    return m.pic_started && ((m.tag - g.tag + 16) % 16) <= 7;
+  endfunction
+
+  // Pairs the head of the candidate input with an MB in arrival order.
+  function tq_pair_e pair(int stream, int tag, int mbx, int mby, int width, output int ncand,
+                          output tq_group_info bound);
+    int addr = mby * width + mbx;
+    ncand = 0;
+    bound = null;
+    forever begin
+      tq_group_info g;
+      if (groups.size() == 0) begin
+        tq_tb_report::note_fail($sformatf(
+                                "MB of stream %0d tag %0d (%0d,%0d) accepted with no group queued",
+                                stream,
+                                tag,
+                                mbx,
+                                mby
+                                ));
+        return PAIR_MISSING;
+      end
+      g = groups[0];
+      if (g.stream == stream && g.tag == tag && g.mbx == mbx && g.mby == mby) begin
+        void'(groups.pop_front());
+        groups_bound++;
+        bound = g;
+        if (!g.framing_ok) return PAIR_FRAMING;
+        ncand = g.count;
+        return PAIR_BOUND;
+      end
+      if (!group_stale(g, stream, tag, addr, width)) return PAIR_MISSING;
+      void'(groups.pop_front());
+      groups_stale++;
     end
   endfunction
 
@@ -334,8 +484,38 @@ class tq_scoreboard;
       return;
     end
     mb = src_drv.sent.pop_front();
+    last_desc_cycle = sys.cycle;
     tq_tb_report::check(mb.stream == stream && mb.tag == tag && mb.mbx == mbx && mb.mby == mby,
                         "accepted descriptor differs from the one sent");
+
+    // MBs of an aborted picture that still arrive are taken and discarded
+    if (!(mbx == 0 && mby == 0) && abort_gen.exists(16 * stream + tag)) begin
+      cur_src = null;
+      return;
+    end
+
+    // a picture start, another stream or a wrong position inside a picture
+    if (entering) begin
+      int width = bank_cfg[st[ent_stream].active_bank].width_mbs;
+      bit in_order = stream == ent_stream && tag == ent_tag && mby * width + mbx == ent_next;
+      if (!in_order) begin
+        malformed_abort(ent_stream, ent_tag);
+
+        // The engine may pair a misplaced MB before it drops it, so a missing
+        // group may be flagged for it.
+        if (!(mbx == 0 && mby == 0)) begin
+          missing_sent = 1'b1;
+          cur_src = null;
+          return;
+        end
+      end
+    end else if (!(mbx == 0 && mby == 0) && m.pic_started && m.active_valid && m.sampled_enable) begin
+      malformed_seen++;
+      malformed_sent = 1'b1;
+      must_set(TB_ERR_SRC_MALFORMED);
+      cur_src = null;
+      return;
+    end
 
     // picture start
     if (mbx == 0 && mby == 0) begin
@@ -366,11 +546,20 @@ class tq_scoreboard;
     end
 
     if (!m.pic_started || !m.active_valid || !m.sampled_enable) begin
+      int           unused_count;
+      tq_group_info unused_group;
       m.dropped++;
       mbs_dropped++;
       err_must[TB_ERR_MB_DROPPED] = 1'b1;
       err_must_cycle[TB_ERR_MB_DROPPED] = sys.cycle;
       cur_src = null;
+
+      // its group is consumed like that of any MB
+      if (m.active_valid)
+        void'(pair(
+            stream, tag, mbx, mby, bank_cfg[m.active_bank].width_mbs, unused_count, unused_group
+        ));
+      else void'(pair(stream, tag, mbx, mby, 256, unused_count, unused_group));
       return;
     end
 
@@ -380,6 +569,30 @@ class tq_scoreboard;
     e.tag    = tag;
     e.bank   = m.active_bank;
     e.gen    = m.gen;
+    e.seq    = ++seq;
+    begin
+      tq_group_info g;
+      int width = bank_cfg[e.bank].width_mbs;
+      e.pairing = pair(stream, tag, mbx, mby, width, e.ncand, g);
+      if (e.pairing == PAIR_BOUND && g.mb != mb)
+        tq_tb_report::note_fail("bound group carries another MB's candidates");
+      if (e.pairing == PAIR_MISSING) begin
+        pair_missing++;
+        missing_sent = 1'b1;
+      end
+      if (e.pairing == PAIR_FRAMING) begin
+        pair_framing++;
+        framing_sent = 1'b1;
+      end
+      entering   = (mby * width + mbx) < width * bank_cfg[e.bank].height_mbs - 1;
+      ent_stream = stream;
+      ent_tag    = tag;
+      ent_next   = mby * width + mbx + 1;
+    end
+    if (trace)
+      $display(
+          "%0d: MB of stream %0d tag %0d (%0d,%0d) accepted", sys.cycle, stream, tag, mbx, mby
+      );
     bank_inflight[e.bank]++;
     cur_src   = e;
     last_desc = e;
@@ -389,8 +602,10 @@ class tq_scoreboard;
   // Source packet complete: the model decides the MB in arrival order.
   function void decide(tq_sb_entry e);
     tq_bank_cfg cfg = bank_cfg[e.bank];
-    int         ncand = (cfg.pic_type == 1) ? e.mb.ncand : 0;
-    int         flags = (cfg.pic_type == 0 && e.mb.ncand > 0) ? (1 << TB_FLAG_IGNORED) : 0;
+    bit         bound = e.pairing == PAIR_BOUND;
+    int         ncand = (cfg.pic_type == 1 && bound) ? e.ncand : 0;
+    int         flags = (cfg.pic_type == 0 && bound && e.ncand > 0) ? (1 << TB_FLAG_IGNORED) : 0;
+    if (!bound) flags = 1 << TB_FLAG_NOCAND;
 
     // aborted while in stage 1
     if (abort_gen.exists(16 * e.stream + e.tag)) begin
@@ -400,7 +615,7 @@ class tq_scoreboard;
       return;
     end
 
-    if (flags != 0) begin
+    if (flags[TB_FLAG_IGNORED]) begin
       ignored_sent = 1'b1;
       must_set(TB_ERR_CAND_IGNORED);
     end
@@ -426,7 +641,8 @@ class tq_scoreboard;
 
   function bit bank_write_rejected(int bank);
     tq_stream_mirror m = st[bank/2];
-    return (m.active_valid && m.active_bank == bank) || m.pending || bank_inflight[bank] > 0;
+    return (m.active_valid && m.active_bank == bank) || m.pending || pending_edge[bank/2] ||
+        bank_inflight[bank] > 0;
   endfunction
 
   // Near the cycle an MB leaves, the engine may still count it in flight.
@@ -531,8 +747,10 @@ class tq_scoreboard;
       if (err_must[b] && sys.cycle - err_must_cycle[b] > 4)
         tq_tb_report::check(rdata[b], $sformatf("%s: ERR bit %0d clear after its event", where, b));
       tq_tb_report::check(
-          rdata[3:1] == 0 && (rdata[5] == 0 || abort_ignored_sent) && (rdata[0] == 0 || ignored_sent),
-          $sformatf("%s: ERR 0x%03h shows a candidate, framing or abort error", where, rdata));
+          (rdata[1] == 0 || missing_sent) && (rdata[2] == 0 || framing_sent) &&
+          (rdata[3] == 0 || malformed_sent) && (rdata[5] == 0 || abort_ignored_sent) &&
+          (rdata[0] == 0 || ignored_sent),
+          $sformatf("%s: ERR 0x%03h shows a flag that no event set", where, rdata));
     end
     if (ac == AC_S_STATUS) status_check(index, rdata);
     if (addr == 17'h00008)
@@ -600,16 +818,26 @@ class tq_scoreboard;
   endfunction
 
   function void abort(int stream, int tag);
-    int key = 16 * stream + tag;
     if (!is_open(stream, tag)) begin
       aborts_ignored++;
       abort_ignored_sent = 1'b1;
       must_set(TB_ERR_ABORT_IGNORED);
       return;
     end
+    take_abort(stream, tag);
+  endfunction
+
+  function void take_abort(int stream, int tag);
+    int key = 16 * stream + tag;
+    if (trace) $display("%0d: abort of stream %0d tag %0d taken", sys.cycle, stream, tag);
+    if (entering && ent_stream == stream && ent_tag == tag) entering = 1'b0;
+    abort_seq[key] = seq;
     close_picture(stream, tag);
     st[stream].changed = sys.cycle;
-    abort_gen[key] = st[stream].gen;
+
+    // An abort completing with a picture start of its stream carries the
+    // generation from before that start.
+    abort_gen[key] = gen_edge[stream];
     rec_marker_seen[key] = 1'b0;
     pix_marker_seen[key] = 1'b0;
     rec_done_count[key] = 0;
@@ -623,12 +851,13 @@ class tq_scoreboard;
     pix_marker_seen.delete(key);
     rec_done_count.delete(key);
     pix_done_count.delete(key);
+    abort_seq.delete(key);
   endfunction
 
   // An abort marker ends the picture on one output. Every MB of the picture
   // still expected there was dropped by the engine.
   function void marker(bit [127:0] beats[$], bit is_pix);
-    tq_sb_entry q[$];
+    tq_sb_entry q                                                             [$];
 
     int         key = 16 * beats[0][4:2] + beats[0][8:5];
     string      output_name = tq_tb_report::choose(is_pix, "pixel", "record");
@@ -648,10 +877,26 @@ class tq_scoreboard;
       tq_tb_report::check(compare(what, beats, exp.rec, 1'b0), {what, " differs from the model"});
       q = rec_q;
     end
+    // An MB dropped on this output must not have a packet on the other one.
     for (int i = q.size() - 1; i >= 0; i--) begin
       if (16 * q[i].stream + q[i].tag == key) begin
-        if (is_pix) q[i].pix_done = 1'b1;
-        else q[i].rec_done = 1'b1;
+        tq_tb_report::check(!(is_pix ? q[i].rec_sent : q[i].pix_sent), $sformatf(
+                            "MB (%0d,%0d) of aborted stream %0d tag %0d sent on the %s output only",
+                            q[i].mb.mbx,
+                            q[i].mb.mby,
+                            q[i].stream,
+                            q[i].tag,
+                            tq_tb_report::choose(
+                                is_pix, "record", "pixel"
+                            )
+                            ));
+        if (is_pix) begin
+          q[i].pix_done = 1'b1;
+          q[i].pix_dropped = 1'b1;
+        end else begin
+          q[i].rec_done = 1'b1;
+          q[i].rec_dropped = 1'b1;
+        end
         if (q[i].rec_done && q[i].pix_done) retire(q[i]);
         q.delete(i);
       end
@@ -663,14 +908,6 @@ class tq_scoreboard;
       rec_q = q;
       rec_marker_seen[key] = 1'b1;
     end
-    if (rec_marker_seen[key] && pix_marker_seen[key])
-      tq_tb_report::check(rec_done_count[key] == pix_done_count[key], $sformatf(
-                          "aborted picture of stream %0d tag %0d: %0d records but %0d pixel packets",
-                          key / 16,
-                          key % 16,
-                          rec_done_count[key],
-                          pix_done_count[key]
-                          ));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -710,9 +947,47 @@ class tq_scoreboard;
     return 1'b1;
   endfunction
 
+  // Index of the queued MB that an output packet must be. MBs ahead of it
+  // belong to aborted pictures whose marker has not yet passed on this output,
+  // and the engine may have dropped them.
+  function int match_index(ref tq_sb_entry q[$], input bit [127:0] h, input bit is_pix);
+    foreach (q[i]) begin
+      int key = 16 * q[i].stream + q[i].tag;
+      bit pending = abort_gen.exists(
+          key
+      ) && !(is_pix ? pix_marker_seen[key] : rec_marker_seen[key]);
+      if (q[i].stream == h[4:2] && q[i].tag == h[8:5] && q[i].mb.mbx == h[16:9] &&
+          q[i].mb.mby == h[24:17])
+        return i;
+      if (!pending) return i;
+    end
+    return 0;
+  endfunction
+
+  // Nothing of an aborted picture follows its marker, and no MB accepted after
+  // an abort overtakes the marker.
+  function void abort_order(string what, bit [127:0] h, tq_sb_entry e, bit is_pix);
+    int key = 16 * h[4:2] + h[8:5];
+    if (abort_gen.exists(key))
+      tq_tb_report::check(!(is_pix ? pix_marker_seen[key] : rec_marker_seen[key]), {
+                          what, " of an aborted picture after its marker"});
+    foreach (abort_gen[k]) begin
+      bit seen = is_pix ? pix_marker_seen[k] : rec_marker_seen[k];
+      if (!seen && k != 16 * e.stream + e.tag)
+        tq_tb_report::check(e.seq <= abort_seq[k], $sformatf(
+                            "%s, accepted after the abort of stream %0d tag %0d, ahead of its marker",
+                            what,
+                            k / 16,
+                            k % 16
+                            ));
+    end
+  endfunction
+
   function void got_rec(bit [127:0] beats[$]);
     tq_sb_entry e;
     string      what;
+    int         index;
+    if (trace) $display("%0d: record %s", sys.cycle, tq_decode::header(beats[0]));
     if (beats[0][1:0] == 2'd1) begin
       marker(beats, 1'b0);
       return;
@@ -721,18 +996,26 @@ class tq_scoreboard;
       tq_tb_report::note_fail({"record with no MB outstanding: ", tq_decode::header(beats[0])});
       return;
     end
-    e = rec_q.pop_front();
+    index = match_index(rec_q, beats[0], 1'b0);
+    e = rec_q[index];
+    rec_q.delete(index);
     what =
         $sformatf("record of stream %0d tag %0d mb (%0d,%0d)", e.stream, e.tag, e.mb.mbx, e.mb.mby);
     tq_tb_report::check(compare(what, beats, e.exp.rec, 1'b0), {what, " differs from the model"});
     recs_checked++;
+    abort_order(what, beats[0], e, 1'b0);
+    if (e.pairing == PAIR_MISSING) must_set(TB_ERR_CAND_MISSING);
+    if (e.pairing == PAIR_FRAMING) must_set(TB_ERR_CAND_FRAMING);
     mb_types[beats[0][38:36]]++;
+    type_at[pos_key(e.stream, e.tag, e.mb.mbx, e.mb.mby)] = beats[0][38:36];
     qp_seen[beats[0][44:39]]++;
     if (beats[0][38:36] == 3'd5 && beats[0][56:55] == 2'd3) i16_plane++;
     if (beats[0][38:36] >= 3'd4 && beats[0][54:53] == 2'd3) chroma_plane++;
     cost_invariant(what, beats[0], e.exp);
     generation_invariant(what, beats[0], e);
     e.rec_done = 1'b1;
+    e.rec_sent = 1'b1;
+    tq_tb_report::check(!e.pix_dropped, {what, " sent after its pixel packet was dropped"});
     if (rec_done_count.exists(16 * e.stream + e.tag)) rec_done_count[16*e.stream+e.tag]++;
     if (e.pix_done) retire(e);
   endfunction
@@ -740,6 +1023,8 @@ class tq_scoreboard;
   function void got_pix(bit [127:0] beats[$]);
     tq_sb_entry e;
     string      what;
+    int         index;
+    if (trace) $display("%0d: pixel packet %s", sys.cycle, tq_decode::header(beats[0]));
     if (beats[0][1:0] == 2'd1) begin
       marker(beats, 1'b1);
       return;
@@ -749,13 +1034,18 @@ class tq_scoreboard;
                               });
       return;
     end
-    e = pix_q.pop_front();
+    index = match_index(pix_q, beats[0], 1'b1);
+    e = pix_q[index];
+    pix_q.delete(index);
     what = $sformatf("pixel packet of stream %0d tag %0d mb (%0d,%0d)", e.stream, e.tag, e.mb.mbx,
                      e.mb.mby);
     tq_tb_report::check(compare(what, beats, e.exp.pix, 1'b1), {
                         what, " differs from the model reconstruction"});
     pix_checked++;
+    abort_order(what, beats[0], e, 1'b1);
     e.pix_done = 1'b1;
+    e.pix_sent = 1'b1;
+    tq_tb_report::check(!e.rec_dropped, {what, " sent after its record was dropped"});
     if (pix_done_count.exists(16 * e.stream + e.tag)) pix_done_count[16*e.stream+e.tag]++;
     if (e.rec_done) retire(e);
   endfunction
@@ -812,5 +1102,8 @@ class tq_scoreboard;
                         rec_marker_seen[key],
                         pix_marker_seen[key]
                         ));
+    tq_tb_report::check(
+        malformed_seen == malformed_planned, $sformatf(
+        "%0d malformed source packets seen, %0d sent", malformed_seen, malformed_planned));
   endfunction
 endclass
