@@ -35,6 +35,16 @@ module tq_ipred_chk (
   logic [ 3:0] i4_last_blk;
   logic        mb_open;
   int          since_start;
+  logic        past_ok;
+
+  // low at the first edge after a reset, so $past never reaches into it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_ok <= 1'b0;
+    end else begin
+      past_ok <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -158,7 +168,8 @@ module tq_ipred_chk (
 
   a_commit_requested_block :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cost_ip_commit |-> i4_seen && cost_ip_commit_blk == i4_last_blk && !committed[cost_ip_commit_blk]);
+    cost_ip_commit |->
+    i4_seen && cost_ip_commit_blk == i4_last_blk && !committed[cost_ip_commit_blk]);
 
   // ---------------------------------------------------------------------------
   // Outputs
@@ -168,13 +179,15 @@ module tq_ipred_chk (
     mb_open && !cost_mb_start |-> ipred_ready == (since_start >= SETUP_CYCLES));
 
   a_ready_reset :
-  assert property (@(posedge clk) !mb_open |-> !ipred_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) !mb_open |-> !ipred_ready);
 
   a_luma_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) ipred_l_valid == $past(cost_ipl_valid));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    past_ok |-> ipred_l_valid == $past(cost_ipl_valid));
 
   a_chroma_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) ipred_c_valid == $past(inter_ipc_valid));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    past_ok |-> ipred_c_valid == $past(inter_ipc_valid));
 
   a_luma_known :
   assert property (@(posedge clk) disable iff (!rst_n) ipred_l_valid |-> !$isunknown(ipred_l_pred));

@@ -31,6 +31,17 @@ module tq_nbr_chk #(
     input logic [      7:0] wb_x_q
 );
 
+  // low at the first edge after a reset, so $past never reaches into it
+  logic past_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_ok <= 1'b0;
+    end else begin
+      past_ok <= 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Stage-2 handshake
   // ---------------------------------------------------------------------------
@@ -48,7 +59,7 @@ module tq_nbr_chk #(
 
   // Context holds from one MB start to the next
   a_ctx_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !cost_mb_start |-> $stable(ctx))
+  assert property (@(posedge clk) disable iff (!rst_n) past_ok && !cost_mb_start |-> $stable(ctx))
   else $error("context changed between MB starts");
 
   // ---------------------------------------------------------------------------
@@ -67,7 +78,7 @@ module tq_nbr_chk #(
   else $error("write-back did not read then write its slot");
 
   a_write_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_write |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) past_ok && wb_write |-> $past(
       wb_read
   ) && $past(
       line_addr

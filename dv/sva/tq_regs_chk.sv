@@ -42,9 +42,35 @@ module tq_regs_chk (
   default disable iff (!rst_n);
 
   // ---------------------------------------------------------------------------
+  // Reset guards
+  // ---------------------------------------------------------------------------
+  // past_ok is low at the first edge after a reset, so $past never reaches
+  // into a reset. A reset that powers up low gives no falling edge, and the
+  // flops only take their reset value at the first clock edge, so the checks
+  // in reset skip the first edge of the simulation.
+  logic past_ok;
+  logic in_reset;
+  bit   started = 1'b0;
+
+  always @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_ok <= 1'b0;
+    end else begin
+      past_ok <= 1'b1;
+    end
+  end
+
+  assign in_reset = !rst_n && started;
+
+  // ---------------------------------------------------------------------------
   // APB protocol
   // ---------------------------------------------------------------------------
   logic access;
+  logic setup_seen;
   int   wait_count;
 
   assign access = psel && penable;
@@ -59,6 +85,18 @@ module tq_regs_chk (
     end
   end
 
+  // An access whose setup phase fell into reset only has to complete, so the
+  // one-wait rule covers only transfers set up after reset.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_seen <= 1'b0;
+    end else if (psel && !penable) begin
+      setup_seen <= 1'b1;
+    end else if (pready || !psel) begin
+      setup_seen <= 1'b0;
+    end
+  end
+
   a_wait_bound :
   assert property (access && !pready |-> wait_count < MAX_WAIT)
   else $error("PREADY later than %0d wait states", MAX_WAIT);
@@ -69,13 +107,13 @@ module tq_regs_chk (
   a_ready_one_cycle :
   assert property (pready |=> !pready);
   a_register_one_wait :
-  assert property (access && !pready && wait_count == 0 && !hit_table |=> pready);
+  assert property (access && !pready && wait_count == 0 && !hit_table && setup_seen |=> pready);
 
-  // reset holds pready low, checked without the reset disable
+  // reset holds pready and irq low, checked without the reset disable
   a_ready_low_in_reset :
-  assert property (disable iff (1'b0) !rst_n |-> !pready);
+  assert property (disable iff (1'b0) in_reset |-> !pready);
   a_irq_low_in_reset :
-  assert property (disable iff (1'b0) !rst_n |-> !irq);
+  assert property (disable iff (1'b0) in_reset |-> !irq);
 
   // ---------------------------------------------------------------------------
   // Writes
@@ -94,7 +132,7 @@ module tq_regs_chk (
   a_no_overflow :
   assert property (pre_desc_valid |-> regs_dq_ready);
   a_answer_next_cycle :
-  assert property (regs_rsp_valid == $past(pre_desc_valid));
+  assert property (past_ok |-> regs_rsp_valid == $past(pre_desc_valid));
   a_drop_valid_entry :
   assert property (pre_dq_drop |-> dq_valid[pre_dq_qid]);
   a_retire_valid_entry :
@@ -127,7 +165,7 @@ module tq_regs_chk (
   // ---------------------------------------------------------------------------
   for (genvar h = 0; h < 2; h++) begin : g_slot
     a_done_clears_on_start :
-    assert property ($fell(regs_ws_done[h]) |-> $past(pre_s1_start && pre_s1_slot == h));
+    assert property (past_ok && $fell(regs_ws_done[h]) |-> $past(pre_s1_start && pre_s1_slot == h));
     a_start_clears_done :
     assert property (pre_s1_start && pre_s1_slot == h |=> !regs_ws_done[h]);
   end

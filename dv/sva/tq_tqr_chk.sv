@@ -135,7 +135,8 @@ module tq_tqr_chk #(
     if (two_pass && !in_pass2) begin
       if (state[in_slot][comp] == COL_WAIT || state[in_slot][comp] == COL_REPLAY) fill_bad = 1'b1;
       if (state[in_slot][comp] == COL_FILL &&
-          (is_luma[in_slot][comp] != (in_dcmode == DC_LUMA) || (seen[in_slot][comp] & blk_bit) != 0))
+          (is_luma[in_slot][comp] != (in_dcmode == DC_LUMA) ||
+           (seen[in_slot][comp] & blk_bit) != 0))
         fill_bad = 1'b1;
       if (in_dcmode == DC_LUMA && state[in_slot][1] != COL_IDLE) fill_bad = 1'b1;
       if (in_dcmode == DC_CHROMA && state[in_slot][0] != COL_IDLE && is_luma[in_slot][0])

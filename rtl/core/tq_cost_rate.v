@@ -3,27 +3,28 @@
 // =============================================================================
 
 module tq_cost_rate (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          in_valid,
-    input  wire [  15:0] in_tag,
-    input  wire [   2:0] in_cat,
-    input  wire [ 255:0] in_lev,
-    input  wire          in_ctx_valid,
-    input  wire [   1:0] in_ctx,
-    input  wire [2719:0] ws_token,
-    input  wire [ 639:0] ws_level,
-    input  wire [ 639:0] ws_last,
-    output reg           rate_valid,
-    output reg  [  15:0] rate_tag,
-    output reg  [   4:0] rate_tc,
-    output reg  [   3:0] rate_last,
-    output reg  [  15:0] rate_rest,
-    output reg  [  15:0] rate_bits
+    clk,
+    rst_n,
+    in_valid,
+    in_tag,
+    in_cat,
+    in_lev,
+    in_ctx_valid,
+    in_ctx,
+    ws_token,
+    ws_level,
+    ws_last,
+    rate_valid,
+    rate_tag,
+    rate_tc,
+    rate_last,
+    rate_rest,
+    rate_bits
 );
 
   `include "tq_defs.vh"
 
+  localparam integer TAG_W = 16;
   localparam integer COEFS = 16;
   localparam integer MAG_BITS = 16;
   localparam integer ENTRY_BITS = 8;
@@ -35,7 +36,25 @@ module tq_cost_rate (
   localparam integer GROUPS = 4;
   localparam integer GROUP_BITS = 12;
 
-  // Frame zigzag scan: raster position of each scan position
+  input wire clk;
+  input wire rst_n;
+  input wire in_valid;
+  input wire [TAG_W-1:0] in_tag;
+  input wire [TQ_CAT_W-1:0] in_cat;
+  input wire [TQ_BLKLEV_W-1:0] in_lev;
+  input wire in_ctx_valid;
+  input wire [1:0] in_ctx;
+  input wire [TQ_TOKEN_ENTRIES*ENTRY_BITS-1:0] ws_token;
+  input wire [TQ_LEVEL_ENTRIES*ENTRY_BITS-1:0] ws_level;
+  input wire [TQ_LAST_ENTRIES*ENTRY_BITS-1:0] ws_last;
+  output reg rate_valid;
+  output reg [TAG_W-1:0] rate_tag;
+  output reg [TQ_NZ_BITS-1:0] rate_tc;
+  output reg [3:0] rate_last;
+  output reg [TQ_RATE_BITS-1:0] rate_rest;
+  output reg [TQ_RATE_BITS-1:0] rate_bits;
+
+  // Zigzag scan to raster
   function automatic [3:0] zigzag;
     input [3:0] scan;
     begin
@@ -60,7 +79,7 @@ module tq_cost_rate (
     end
   endfunction
 
-  // Index of the highest set bit, 0 for an empty word
+  // Highest set bit, 0 when empty
   function automatic [EXP_BITS-1:0] top_bit;
     input [MAG_BITS-1:0] word;
     integer b;
@@ -79,7 +98,7 @@ module tq_cost_rate (
   reg     [               2:0] cat_p1;
   reg                          ctx_valid_p1;
   reg     [               1:0] ctx_p1;
-  reg     [              15:0] tag_p1;
+  reg     [         TAG_W-1:0] tag_p1;
   reg                          valid_p1;
 
   reg     [COEFS*MAG_BITS-1:0] mag_next;

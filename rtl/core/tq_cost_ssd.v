@@ -5,40 +5,57 @@
 module tq_cost_ssd #(
     parameter integer SUM_BITS = 26
 ) (
-    input  wire                clk,
-    input  wire                rst_n,
-    input  wire                in_valid,
-    input  wire [        15:0] in_tag,
-    input  wire [       127:0] in_rec,
-    input  wire [       127:0] in_src,
-    output reg                 ssd_valid,
-    output reg  [        15:0] ssd_tag,
-    output reg  [SUM_BITS-1:0] ssd_sum
+    clk,
+    rst_n,
+    in_valid,
+    in_tag,
+    in_rec,
+    in_src,
+    ssd_valid,
+    ssd_tag,
+    ssd_sum
 );
 
   `include "tq_defs.vh"
 
+  localparam integer TAG_W = 16;
+  localparam integer DIFF_W = TQ_PIX_BITS + 1;
   localparam integer SQ_BITS = 16;
   localparam integer PIXELS = 16;
 
-  // -------------------------------------------------------------------------
-  // Stage 1: squared errors
-  // -------------------------------------------------------------------------
-  reg        [PIXELS*SQ_BITS-1:0] square_p1;
-  reg                             valid_p1;
-  reg        [              15:0] tag_p1;
+  input wire clk;
+  input wire rst_n;
+  input wire in_valid;
+  input wire [TAG_W-1:0] in_tag;
+  input wire [TQ_BLK_W-1:0] in_rec;
+  input wire [TQ_BLK_W-1:0] in_src;
+  output reg ssd_valid;
+  output reg [TAG_W-1:0] ssd_tag;
+  output reg [SUM_BITS-1:0] ssd_sum;
 
-  reg        [PIXELS*SQ_BITS-1:0] square_next;
-  reg signed [               8:0] diff;
-  integer                         i;
+  genvar i;
+  genvar j;
+  genvar l;
 
-  always @(*) begin
-    square_next = {PIXELS * SQ_BITS{1'b0}};
-    for (i = 0; i < PIXELS; i = i + 1) begin
-      diff = $signed({1'b0, in_rec[8*i+:8]}) - $signed({1'b0, in_src[8*i+:8]});
-      square_next[SQ_BITS*i+:SQ_BITS] = diff * diff;
+  // rows left after some 3:2 levels
+  function integer csa_rows;
+    input integer rows;
+    input integer levels;
+    integer level;
+    begin
+      csa_rows = rows;
+      for (level = 0; level < levels; level = level + 1) begin
+        csa_rows = 2 * (csa_rows / 3) + csa_rows % 3;
+      end
     end
-  end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: squared errors
+  // ---------------------------------------------------------------------------
+  reg [PIXELS*SQ_BITS-1:0] square_p1;
+  reg valid_p1;
+  reg [TAG_W-1:0] tag_p1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -50,46 +67,117 @@ module tq_cost_ssd #(
 
   always @(posedge clk) begin
     if (in_valid) begin
-      square_p1 <= square_next;
-      tag_p1    <= in_tag;
+      tag_p1 <= in_tag;
     end
   end
 
-  // -------------------------------------------------------------------------
+  generate
+    for (i = 0; i < PIXELS; i = i + 1) begin : g_square
+      wire signed [DIFF_W-1:0] diff = $signed(
+          {1'b0, in_rec[TQ_PIX_BITS*i+:TQ_PIX_BITS]}
+      ) - $signed(
+          {1'b0, in_src[TQ_PIX_BITS*i+:TQ_PIX_BITS]}
+      );
+      // the square of a 9-bit difference fits 16 bits
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [2*DIFF_W-1:0] square = diff * diff;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk) begin
+        if (in_valid) begin
+          square_p1[SQ_BITS*i+:SQ_BITS] <= square[SQ_BITS-1:0];
+        end
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
   // Stage 2: carry-save tree and one final adder
-  // -------------------------------------------------------------------------
-  // Each 3:2 layer keeps sum and carry words apart, so only the last add
-  // propagates a carry across the word.
-  reg [SUM_BITS-1:0] row      [0:PIXELS-1];
-  reg [SUM_BITS-1:0] row_next [0:PIXELS-1];
-  reg [SUM_BITS-1:0] sum_next;
-  integer rows, next_rows, j;
+  // ---------------------------------------------------------------------------
+  localparam integer ROWS = PIXELS;
+  localparam integer WIDTH = SUM_BITS;
+  localparam integer CSA_LEVELS = 6;  // 16 rows to 2
 
-  always @(*) begin
-    for (j = 0; j < PIXELS; j = j + 1) begin
-      row[j]      = {{(SUM_BITS - SQ_BITS) {1'b0}}, square_p1[SQ_BITS*j+:SQ_BITS]};
-      row_next[j] = {SUM_BITS{1'b0}};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [(CSA_LEVELS+1)*ROWS*WIDTH-1:0] tree;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    for (j = 0; j < ROWS; j = j + 1) begin : g_term
+      assign tree[j*WIDTH+:WIDTH] = {{(WIDTH - SQ_BITS) {1'b0}}, square_p1[SQ_BITS*j+:SQ_BITS]};
     end
-    rows = PIXELS;
-    while (rows > 2) begin
-      next_rows = 0;
-      for (j = 0; j + 2 < rows; j = j + 3) begin
-        row_next[next_rows] = row[j] ^ row[j+1] ^ row[j+2];
-        row_next[next_rows+1] = ((row[j] & row[j+1]) | (row[j] & row[j+2]) |
-                                 (row[j+1] & row[j+2])) << 1;
-        next_rows = next_rows + 2;
+
+    for (l = 0; l < CSA_LEVELS; l = l + 1) begin : g_csa_level
+      for (j = 0; j < ROWS; j = j + 1) begin : g_csa_row
+        localparam integer IN_ROWS = csa_rows(ROWS, l);
+        localparam integer GROUPS = IN_ROWS / 3;
+        localparam integer OUT_ROWS = csa_rows(ROWS, l + 1);
+        localparam integer BASE = l * ROWS;
+        wire [WIDTH-1:0] out_row;
+
+        if (j < 2 * GROUPS) begin : g_csa
+          wire [WIDTH-1:0] a = tree[(BASE+3*(j/2))*WIDTH+:WIDTH];
+          wire [WIDTH-1:0] b = tree[(BASE+3*(j/2)+1)*WIDTH+:WIDTH];
+          wire [WIDTH-1:0] c = tree[(BASE+3*(j/2)+2)*WIDTH+:WIDTH];
+
+          if (j % 2 == 0) begin : g_sum
+            assign out_row = a ^ b ^ c;
+          end else begin : g_carry
+            // the carry out of the top bit is dropped, as in the modular sum
+            /* verilator lint_off UNUSEDSIGNAL */
+            wire [WIDTH-1:0] major = (a & b) | (a & c) | (b & c);
+            /* verilator lint_on UNUSEDSIGNAL */
+
+            assign out_row = {major[WIDTH-2:0], 1'b0};
+          end
+        end else if (j < OUT_ROWS) begin : g_pass
+          assign out_row = tree[(BASE+3*GROUPS+j-2*GROUPS)*WIDTH+:WIDTH];
+        end else begin : g_zero
+          assign out_row = {WIDTH{1'b0}};
+        end
+
+        assign tree[(BASE+ROWS+j)*WIDTH+:WIDTH] = out_row;
       end
-      for (; j < rows; j = j + 1) begin
-        row_next[next_rows] = row[j];
-        next_rows           = next_rows + 1;
-      end
-      for (j = 0; j < PIXELS; j = j + 1) begin
-        row[j] = (j < next_rows) ? row_next[j] : {SUM_BITS{1'b0}};
-      end
-      rows = next_rows;
     end
-    sum_next = row[0] + row[1];
-  end
+  endgenerate
+
+  // final adder
+  localparam integer ADD_W = SUM_BITS;
+  localparam integer ADD_LEVELS = 5;
+  wire [ADD_W-1:0] add_a = tree[CSA_LEVELS*ROWS*WIDTH+:WIDTH];
+  wire [ADD_W-1:0] add_b = tree[(CSA_LEVELS*ROWS+1)*WIDTH+:WIDTH];
+
+  // The sum is built as a parallel-prefix adder because synthesis at default
+  // effort gives this carry chain a ripple adder.
+  generate
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [(ADD_LEVELS+1)*ADD_W-1:0] carry_gen;
+    wire [(ADD_LEVELS+1)*ADD_W-1:0] carry_prop;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [ADD_W-1:0] add_sum;
+
+    assign carry_gen[0+:ADD_W]  = add_a & add_b;
+    assign carry_prop[0+:ADD_W] = add_a ^ add_b;
+
+    for (l = 0; l < ADD_LEVELS; l = l + 1) begin : g_prefix_level
+      for (j = 0; j < ADD_W; j = j + 1) begin : g_prefix_bit
+        localparam integer HERE = l * ADD_W + j;
+        localparam integer NEXT = HERE + ADD_W;
+
+        if (j >= (1 << l)) begin : g_merge
+          assign carry_gen[NEXT]  = carry_gen[HERE] | (carry_prop[HERE] & carry_gen[HERE-(1<<l)]);
+          assign carry_prop[NEXT] = carry_prop[HERE] & carry_prop[HERE-(1<<l)];
+        end else begin : g_keep
+          assign carry_gen[NEXT]  = carry_gen[HERE];
+          assign carry_prop[NEXT] = carry_prop[HERE];
+        end
+      end
+    end
+
+    assign add_sum = carry_prop[0+:ADD_W] ^ {carry_gen[ADD_LEVELS*ADD_W+:ADD_W-1], 1'b0};
+  endgenerate
+
+  wire [SUM_BITS-1:0] sum_next = add_sum;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -3,11 +3,11 @@
 // =============================================================================
 
 module tq_cost_token (
-    input  wire [   2:0] in_cat,
-    input  wire [   1:0] in_ctx,
-    input  wire [   4:0] in_tc,
-    input  wire [2719:0] ws_token,
-    output wire [   7:0] token_bits
+    in_cat,
+    in_ctx,
+    in_tc,
+    ws_token,
+    token_bits
 );
 
   `include "tq_defs.vh"
@@ -16,6 +16,12 @@ module tq_cost_token (
 
   localparam integer INDEX_BITS = 10;
   localparam [INDEX_BITS-1:0] ENTRIES = TQ_TOKEN_ENTRIES[INDEX_BITS-1:0];
+
+  input wire [TQ_CAT_W-1:0] in_cat;
+  input wire [1:0] in_ctx;
+  input wire [TQ_NZ_BITS-1:0] in_tc;
+  input wire [TQ_TOKEN_ENTRIES*ENTRY_BITS-1:0] ws_token;
+  output wire [ENTRY_BITS-1:0] token_bits;
 
   wire [INDEX_BITS-1:0] row = {5'd0, in_cat, in_ctx};
   wire [INDEX_BITS-1:0] index = (row << 4) + row + {5'd0, in_tc};

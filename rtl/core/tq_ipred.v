@@ -3,39 +3,35 @@
 // =============================================================================
 
 module tq_ipred (
-    input  wire         clk,
-    input  wire         rst_n,
-    // context
-    input  wire         cost_mb_start,
-    input  wire [  3:0] nbr_avail,
-    input  wire [127:0] nbr_top_y,
-    input  wire [ 31:0] nbr_topright_y,
-    input  wire [  7:0] nbr_topleft_y,
-    input  wire [127:0] nbr_left_y,
-    input  wire [ 63:0] nbr_top_cb,
-    input  wire [ 63:0] nbr_top_cr,
-    input  wire [ 63:0] nbr_left_cb,
-    input  wire [ 63:0] nbr_left_cr,
-    input  wire [  7:0] nbr_topleft_cb,
-    input  wire [  7:0] nbr_topleft_cr,
-    output reg          ipred_ready,
-    // luma requests
-    input  wire         cost_ipl_valid,
-    input  wire         cost_ipl_i16,
-    input  wire [  3:0] cost_ipl_mode,
-    input  wire [  3:0] cost_ipl_blk,
-    output reg          ipred_l_valid,
-    output reg  [127:0] ipred_l_pred,
-    // committed I4 blocks
-    input  wire         cost_ip_commit,
-    input  wire [  3:0] cost_ip_commit_blk,
-    input  wire [127:0] cost_ip_commit_rec,
-    // chroma requests
-    input  wire         inter_ipc_valid,
-    input  wire [  1:0] inter_ipc_mode,
-    input  wire [  2:0] inter_ipc_blk,
-    output reg          ipred_c_valid,
-    output reg  [127:0] ipred_c_pred
+    clk,
+    rst_n,
+    cost_mb_start,
+    nbr_avail,
+    nbr_top_y,
+    nbr_topright_y,
+    nbr_topleft_y,
+    nbr_left_y,
+    nbr_top_cb,
+    nbr_top_cr,
+    nbr_left_cb,
+    nbr_left_cr,
+    nbr_topleft_cb,
+    nbr_topleft_cr,
+    ipred_ready,
+    cost_ipl_valid,
+    cost_ipl_i16,
+    cost_ipl_mode,
+    cost_ipl_blk,
+    ipred_l_valid,
+    ipred_l_pred,
+    cost_ip_commit,
+    cost_ip_commit_blk,
+    cost_ip_commit_rec,
+    inter_ipc_valid,
+    inter_ipc_mode,
+    inter_ipc_blk,
+    ipred_c_valid,
+    ipred_c_pred
 );
 
   // The shared definitions are included whole, so most of them go unused here
@@ -50,8 +46,47 @@ module tq_ipred (
   localparam integer SETUP_N = 5;
   localparam integer LUMA_SIZE = 16;
   localparam integer CHROMA_SIZE = 8;
+  localparam integer CROW_W = CHROMA_SIZE * TQ_PIX_BITS;
   localparam integer LUMA_SCALE = 5;
   localparam integer CHROMA_SCALE = 34;
+
+  input wire clk;
+  input wire rst_n;
+
+  // context
+  input wire cost_mb_start;
+  input wire [3:0] nbr_avail;
+  input wire [TQ_BLK_W-1:0] nbr_top_y;
+  input wire [4*TQ_PIX_BITS-1:0] nbr_topright_y;
+  input wire [TQ_PIX_BITS-1:0] nbr_topleft_y;
+  input wire [TQ_BLK_W-1:0] nbr_left_y;
+  input wire [CROW_W-1:0] nbr_top_cb;
+  input wire [CROW_W-1:0] nbr_top_cr;
+  input wire [CROW_W-1:0] nbr_left_cb;
+  input wire [CROW_W-1:0] nbr_left_cr;
+  input wire [TQ_PIX_BITS-1:0] nbr_topleft_cb;
+  input wire [TQ_PIX_BITS-1:0] nbr_topleft_cr;
+  output reg ipred_ready;
+
+  // luma requests
+  input wire cost_ipl_valid;
+  input wire cost_ipl_i16;
+  input wire [TQ_I4MODE_W-1:0] cost_ipl_mode;
+  input wire [3:0] cost_ipl_blk;
+  output reg ipred_l_valid;
+  output reg [TQ_BLK_W-1:0] ipred_l_pred;
+
+  // committed I4 blocks
+  input wire cost_ip_commit;
+  input wire [3:0] cost_ip_commit_blk;
+  input wire [TQ_BLK_W-1:0] cost_ip_commit_rec;
+
+  // chroma requests
+  input wire inter_ipc_valid;
+  input wire [1:0] inter_ipc_mode;
+  input wire [2:0] inter_ipc_blk;
+  output reg ipred_c_valid;
+  output reg [TQ_BLK_W-1:0] ipred_c_pred;
 
   // ---------------------------------------------------------------------------
   // Per-MB setup pipeline
@@ -282,8 +317,10 @@ module tq_ipred (
   wire [8*TERM_W-1:0] chroma_row_line = chroma_cr ? row_cr : row_cb;
   wire [31:0] chroma_top = chroma_top_line[{chroma_x, 5'd0}+:32];
   wire [31:0] chroma_left = chroma_left_line[{chroma_y, 5'd0}+:32];
-  wire [4*TERM_W-1:0] chroma_column = chroma_x ? chroma_column_line[4*TERM_W+:4*TERM_W] : chroma_column_line[0+:4*TERM_W];
-  wire [4*TERM_W-1:0] chroma_row = chroma_y ? chroma_row_line[4*TERM_W+:4*TERM_W] : chroma_row_line[0+:4*TERM_W];
+  wire [4*TERM_W-1:0] chroma_column = chroma_x ? chroma_column_line[4*TERM_W+:4*TERM_W] :
+                                                 chroma_column_line[0+:4*TERM_W];
+  wire [4*TERM_W-1:0] chroma_row = chroma_y ? chroma_row_line[4*TERM_W+:4*TERM_W] :
+                                              chroma_row_line[0+:4*TERM_W];
   wire [7:0] chroma_dc = dc_c[{inter_ipc_blk, 3'd0}+:8];
 
   reg [TQ_BLK_W-1:0] chroma_pred;

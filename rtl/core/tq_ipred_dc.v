@@ -3,21 +3,21 @@
 // =============================================================================
 
 module tq_ipred_dc (
-    input  wire         clk,
-    input  wire         load_p1,
-    input  wire         load_p2,
-    input  wire         load_p3,
-    input  wire [  3:0] avail,
-    input  wire [127:0] top_y,
-    input  wire [127:0] left_y,
-    input  wire [ 63:0] top_cb,
-    input  wire [ 63:0] top_cr,
-    input  wire [ 63:0] left_cb,
-    input  wire [ 63:0] left_cr,
-    output wire [ 39:0] top_sum_y,
-    output wire [ 39:0] left_sum_y,
-    output wire [  7:0] dc_y,
-    output wire [ 63:0] dc_c
+    clk,
+    load_p1,
+    load_p2,
+    load_p3,
+    avail,
+    top_y,
+    left_y,
+    top_cb,
+    top_cr,
+    left_cb,
+    left_cr,
+    top_sum_y,
+    left_sum_y,
+    dc_y,
+    dc_c
 );
 
   // The shared definitions are included whole, so most of them go unused here
@@ -35,6 +35,7 @@ module tq_ipred_dc (
   localparam integer GROUPS_Y = 4;
   localparam integer GROUPS_C = 2;
   localparam integer CHROMA_BLOCKS = 8;
+  localparam integer CROW_W = 8 * TQ_PIX_BITS;
 
   // A missing edge counts as 128 per sample, so the rounded mean gives 128
   localparam [DC4_W-1:0] MISSING4 = 11'd512;
@@ -42,13 +43,30 @@ module tq_ipred_dc (
   localparam [DC4_W-1:0] ROUND4 = 11'd4;
   localparam [DC16_W-1:0] ROUND16 = 13'd16;
 
+  input wire clk;
+  input wire load_p1;
+  input wire load_p2;
+  input wire load_p3;
+  input wire [3:0] avail;
+  input wire [TQ_BLK_W-1:0] top_y;
+  input wire [TQ_BLK_W-1:0] left_y;
+  input wire [CROW_W-1:0] top_cb;
+  input wire [CROW_W-1:0] top_cr;
+  input wire [CROW_W-1:0] left_cb;
+  input wire [CROW_W-1:0] left_cr;
+  output wire [GROUPS_Y*SUM4_W-1:0] top_sum_y;
+  output wire [GROUPS_Y*SUM4_W-1:0] left_sum_y;
+  output wire [TQ_PIX_BITS-1:0] dc_y;
+  output wire [CROW_W-1:0] dc_c;
+
   wire avail_left = avail[TQ_AV_LEFT];
   wire avail_top = avail[TQ_AV_TOP];
 
   function [SUM4_W-1:0] sum4;
     input [31:0] samples;
     begin
-      sum4 = {2'b00, samples[7:0]} + {2'b00, samples[15:8]} + {2'b00, samples[23:16]} + {2'b00, samples[31:24]};
+      sum4 = {2'b00, samples[7:0]} + {2'b00, samples[15:8]} +
+             {2'b00, samples[23:16]} + {2'b00, samples[31:24]};
     end
   endfunction
 
@@ -98,13 +116,12 @@ module tq_ipred_dc (
   function [SUM16_W-1:0] total4;
     input [GROUPS_Y*SUM4_W-1:0] sums;
     begin
-      total4 = {2'b00, sums[0+:SUM4_W]} + {2'b00, sums[SUM4_W+:SUM4_W]} + {2'b00, sums[2*SUM4_W+:SUM4_W]} +
-          {2'b00, sums[3*SUM4_W+:SUM4_W]};
+      total4 = {2'b00, sums[0+:SUM4_W]} + {2'b00, sums[SUM4_W+:SUM4_W]} +
+               {2'b00, sums[2*SUM4_W+:SUM4_W]} + {2'b00, sums[3*SUM4_W+:SUM4_W]};
     end
   endfunction
 
-  // Chroma DC of one 4x4 block with the standard's edge preference. The low
-  // bits of the rounded sum drop in the shift.
+  // Chroma DC per 4x4 block, with the standard's edge preference
   function [7:0] chroma_dc;
     input [SUM4_W-1:0] top_sum;
     input [SUM4_W-1:0] left_sum;
@@ -148,8 +165,10 @@ module tq_ipred_dc (
       localparam [0:0] PREFER_TOP = (COLUMN == 1) && (ROW == 0);
       localparam [0:0] PREFER_LEFT = (COLUMN == 0) && (ROW == 1);
 
-      wire [SUM4_W-1:0] top_sum = (b < CHROMA_BLOCKS / 2) ? top_cb_p1[SUM4_W*COLUMN+:SUM4_W] : top_cr_p1[SUM4_W*COLUMN+:SUM4_W];
-      wire [SUM4_W-1:0] left_sum = (b < CHROMA_BLOCKS / 2) ? left_cb_p1[SUM4_W*ROW+:SUM4_W] : left_cr_p1[SUM4_W*ROW+:SUM4_W];
+      wire [SUM4_W-1:0] top_sum = (b < CHROMA_BLOCKS / 2) ? top_cb_p1[SUM4_W*COLUMN+:SUM4_W] :
+                                                            top_cr_p1[SUM4_W*COLUMN+:SUM4_W];
+      wire [SUM4_W-1:0] left_sum = (b < CHROMA_BLOCKS / 2) ? left_cb_p1[SUM4_W*ROW+:SUM4_W] :
+                                                             left_cr_p1[SUM4_W*ROW+:SUM4_W];
 
       always @(posedge clk) begin
         if (load_p2) begin

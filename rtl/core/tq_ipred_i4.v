@@ -3,23 +3,20 @@
 // =============================================================================
 
 module tq_ipred_i4 (
-    input  wire         clk,
-    input  wire         commit,
-    input  wire [  3:0] commit_blk,
-    // Only the right column and the bottom row of a committed block are kept
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [127:0] commit_rec,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [  3:0] avail,
-    input  wire [127:0] top_y,
-    input  wire [ 31:0] topright_y,
-    input  wire [  7:0] topleft_y,
-    input  wire [127:0] left_y,
-    input  wire [ 39:0] top_sum_y,
-    input  wire [ 39:0] left_sum_y,
-    input  wire [  3:0] mode,
-    input  wire [  3:0] blk,
-    output wire [127:0] pred
+    clk,
+    commit,
+    commit_blk,
+    commit_rec,
+    avail,
+    top_y,
+    topright_y,
+    topleft_y,
+    left_y,
+    top_sum_y,
+    left_sum_y,
+    mode,
+    blk,
+    pred
 );
 
   // The shared definitions are included whole, so most of them go unused here
@@ -43,6 +40,25 @@ module tq_ipred_i4 (
   localparam [DC4_W-1:0] MISSING4 = 11'd512;
   localparam [DC4_W-1:0] ROUND4 = 11'd4;
 
+  input wire clk;
+  input wire commit;
+  input wire [3:0] commit_blk;
+
+  // Only the right column and the bottom row of a committed block are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [TQ_BLK_W-1:0] commit_rec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [3:0] avail;
+  input wire [TQ_BLK_W-1:0] top_y;
+  input wire [4*TQ_PIX_BITS-1:0] topright_y;
+  input wire [TQ_PIX_BITS-1:0] topleft_y;
+  input wire [TQ_BLK_W-1:0] left_y;
+  input wire [4*SUM4_W-1:0] top_sum_y;
+  input wire [4*SUM4_W-1:0] left_sum_y;
+  input wire [TQ_I4MODE_W-1:0] mode;
+  input wire [3:0] blk;
+  output wire [TQ_BLK_W-1:0] pred;
+
   // ---------------------------------------------------------------------------
   // Committed edges of the current MB
   // ---------------------------------------------------------------------------
@@ -64,7 +80,8 @@ module tq_ipred_i4 (
   function [SUM4_W-1:0] sum4;
     input [31:0] samples;
     begin
-      sum4 = {2'b00, samples[7:0]} + {2'b00, samples[15:8]} + {2'b00, samples[23:16]} + {2'b00, samples[31:24]};
+      sum4 = {2'b00, samples[7:0]} + {2'b00, samples[15:8]} +
+             {2'b00, samples[23:16]} + {2'b00, samples[31:24]};
     end
   endfunction
 
@@ -238,8 +255,10 @@ module tq_ipred_i4 (
   wire has_top = (block_y != 2'd0) || avail[TQ_AV_TOP];
   wire has_left = (block_x != 2'd0) || avail[TQ_AV_LEFT];
 
-  wire [DC4_W-1:0] dc_first = has_top ? {1'b0, top_group_sum} : (has_left ? {1'b0, left_group_sum} : MISSING4);
-  wire [DC4_W-1:0] dc_second = has_left ? {1'b0, left_group_sum} : (has_top ? {1'b0, top_group_sum} : MISSING4);
+  wire [DC4_W-1:0] dc_first = has_top ? {1'b0, top_group_sum} :
+                              has_left ? {1'b0, left_group_sum} : MISSING4;
+  wire [DC4_W-1:0] dc_second = has_left ? {1'b0, left_group_sum} :
+                               has_top ? {1'b0, top_group_sum} : MISSING4;
   // The low bits of the rounded sums drop in the shift
   /* verilator lint_off UNUSEDSIGNAL */
   wire [DC4_W-1:0] dc_total = dc_first + dc_second + ROUND4;

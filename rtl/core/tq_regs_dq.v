@@ -3,50 +3,46 @@
 // =============================================================================
 
 module tq_regs_dq (
-    input  wire        clk,
-    input  wire        rst_n,
-    // allocation
-    input  wire        alloc_valid,
-    input  wire [ 2:0] alloc_stream,
-    input  wire [ 3:0] alloc_tag,
-    input  wire [ 7:0] alloc_mbx,
-    input  wire [ 7:0] alloc_mby,
-    input  wire        alloc_slice,
-    input  wire [ 3:0] alloc_bank,
-    input  wire [ 7:0] alloc_gen,
-    input  wire [ 5:0] alloc_qp,
-    input  wire        alloc_ptype,
-    input  wire [ 8:0] alloc_width,
-    input  wire [ 7:0] alloc_height,
-    output wire [ 1:0] alloc_qid,
-    output wire        dq_ready,
-    // release
-    input  wire        pre_dq_drop,
-    input  wire [ 1:0] pre_dq_qid,
-    input  wire        out_dq_retire,
-    input  wire [ 1:0] out_dq_qid,
-    output wire [ 2:0] drop_stream,
-    output wire [ 3:0] drop_tag,
-    output wire        drop_last,
-    output wire [ 2:0] retire_stream,
-    output wire [ 3:0] retire_tag,
-    output wire        retire_last,
-    // state
-    output wire [ 3:0] dq_valid,
-    output wire [15:0] dq_bank_ref,
-    // entry read for the working-set fetch
-    input  wire [ 1:0] rd_qid,
-    output wire [ 2:0] rd_stream,
-    output wire [ 3:0] rd_tag,
-    output wire [ 7:0] rd_mbx,
-    output wire [ 7:0] rd_mby,
-    output wire        rd_slice,
-    output wire [ 3:0] rd_bank,
-    output wire [ 7:0] rd_gen,
-    output wire [ 5:0] rd_qp,
-    output wire        rd_ptype,
-    output wire [ 8:0] rd_width,
-    output wire [ 7:0] rd_height
+    clk,
+    rst_n,
+    alloc_valid,
+    alloc_stream,
+    alloc_tag,
+    alloc_mbx,
+    alloc_mby,
+    alloc_slice,
+    alloc_bank,
+    alloc_gen,
+    alloc_qp,
+    alloc_ptype,
+    alloc_width,
+    alloc_height,
+    alloc_qid,
+    dq_ready,
+    pre_dq_drop,
+    pre_dq_qid,
+    out_dq_retire,
+    out_dq_qid,
+    drop_stream,
+    drop_tag,
+    drop_last,
+    retire_stream,
+    retire_tag,
+    retire_last,
+    dq_valid,
+    dq_bank_ref,
+    rd_qid,
+    rd_stream,
+    rd_tag,
+    rd_mbx,
+    rd_mby,
+    rd_slice,
+    rd_bank,
+    rd_gen,
+    rd_qp,
+    rd_ptype,
+    rd_width,
+    rd_height
 );
 
   // Shared definitions, most of them unused here
@@ -55,6 +51,55 @@ module tq_regs_dq (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer ENTRIES = 4;
+
+  input wire clk;
+  input wire rst_n;
+
+  // allocation
+  input wire alloc_valid;
+  input wire [TQ_STREAM_W-1:0] alloc_stream;
+  input wire [TQ_TAG_W-1:0] alloc_tag;
+  input wire [TQ_MBX_W-1:0] alloc_mbx;
+  input wire [TQ_MBY_W-1:0] alloc_mby;
+  input wire alloc_slice;
+  input wire [TQ_BANK_W-1:0] alloc_bank;
+  input wire [TQ_GEN_W-1:0] alloc_gen;
+  input wire [TQ_QP_W-1:0] alloc_qp;
+  input wire alloc_ptype;
+  input wire [TQ_WIDTH_MB_W-1:0] alloc_width;
+  input wire [TQ_HEIGHT_MB_W-1:0] alloc_height;
+  output wire [1:0] alloc_qid;
+  output wire dq_ready;
+
+  // release
+  input wire pre_dq_drop;
+  input wire [1:0] pre_dq_qid;
+  input wire out_dq_retire;
+  input wire [1:0] out_dq_qid;
+  output wire [TQ_STREAM_W-1:0] drop_stream;
+  output wire [TQ_TAG_W-1:0] drop_tag;
+  output wire drop_last;
+  output wire [TQ_STREAM_W-1:0] retire_stream;
+  output wire [TQ_TAG_W-1:0] retire_tag;
+  output wire retire_last;
+
+  // state
+  output wire [3:0] dq_valid;
+  output wire [15:0] dq_bank_ref;
+
+  // entry read for the working-set fetch
+  input wire [1:0] rd_qid;
+  output wire [TQ_STREAM_W-1:0] rd_stream;
+  output wire [TQ_TAG_W-1:0] rd_tag;
+  output wire [TQ_MBX_W-1:0] rd_mbx;
+  output wire [TQ_MBY_W-1:0] rd_mby;
+  output wire rd_slice;
+  output wire [TQ_BANK_W-1:0] rd_bank;
+  output wire [TQ_GEN_W-1:0] rd_gen;
+  output wire [TQ_QP_W-1:0] rd_qp;
+  output wire rd_ptype;
+  output wire [TQ_WIDTH_MB_W-1:0] rd_width;
+  output wire [TQ_HEIGHT_MB_W-1:0] rd_height;
 
   // ---------------------------------------------------------------------------
   // Entry storage
@@ -110,7 +155,8 @@ module tq_regs_dq (
       for (i = 0; i < ENTRIES; i = i + 1) begin
         if (alloc_valid && dq_ready && free_qid == i[1:0]) begin
           valid_q[i] <= 1'b1;
-        end else if ((pre_dq_drop && pre_dq_qid == i[1:0]) || (out_dq_retire && out_dq_qid == i[1:0])) begin
+        end else if ((pre_dq_drop && pre_dq_qid == i[1:0]) ||
+                     (out_dq_retire && out_dq_qid == i[1:0])) begin
           valid_q[i] <= 1'b0;
         end
       end

@@ -3,37 +3,33 @@
 // =============================================================================
 
 module tq_tqr (
-    input  wire         clk,
-    input  wire         rst_n,
-    // block input
-    input  wire         in_valid,
-    input  wire [ 15:0] in_tag,
-    input  wire         in_pass2,
-    input  wire [  1:0] in_dcmode,
-    input  wire         in_slot,
-    input  wire [  3:0] in_blk,
-    input  wire [127:0] in_pred,
-    input  wire [127:0] in_src,
-    input  wire [255:0] in_mf,
-    input  wire [255:0] in_ls,
-    input  wire [  5:0] in_qp,
-    input  wire [  7:0] in_round,
-    // levels
-    output wire         lev_valid,
-    output wire [ 15:0] lev_tag,
-    output wire         lev_pass2,
-    output wire [255:0] lev,
-    // reconstruction
-    output wire         rec_valid,
-    output wire [ 15:0] rec_tag,
-    output wire [127:0] rec,
-    output wire [127:0] rec_src,
-    // DC path
-    output wire         dc_valid,
-    output wire         dc_slot,
-    output wire         dc_comp,
-    output wire [ 15:0] dc_tag,
-    output wire [255:0] dc_lev
+    clk,
+    rst_n,
+    in_valid,
+    in_tag,
+    in_pass2,
+    in_dcmode,
+    in_slot,
+    in_blk,
+    in_pred,
+    in_src,
+    in_mf,
+    in_ls,
+    in_qp,
+    in_round,
+    lev_valid,
+    lev_tag,
+    lev_pass2,
+    lev,
+    rec_valid,
+    rec_tag,
+    rec,
+    rec_src,
+    dc_valid,
+    dc_slot,
+    dc_comp,
+    dc_tag,
+    dc_lev
 );
 
   `include "tq_defs.vh"
@@ -57,11 +53,49 @@ module tq_tqr (
   localparam integer C_PASS2 = 11;
   localparam integer C_TAG = 12;  // [27:12]
   localparam integer C_W = 28;
+  localparam integer TAG_W = 16;
+  localparam integer QDIV_W = 4;
+  localparam integer DC_W = 13;
+
+  // block input
+  input wire clk;
+  input wire rst_n;
+  input wire in_valid;
+  input wire [TAG_W-1:0] in_tag;
+  input wire in_pass2;
+  input wire [1:0] in_dcmode;
+  input wire in_slot;
+  input wire [3:0] in_blk;
+  input wire [TQ_BLK_W-1:0] in_pred;
+  input wire [TQ_BLK_W-1:0] in_src;
+  input wire [TQ_BLKLEV_W-1:0] in_mf;
+  input wire [TQ_BLKLEV_W-1:0] in_ls;
+  input wire [TQ_QP_W-1:0] in_qp;
+  input wire [7:0] in_round;
+
+  // levels
+  output wire lev_valid;
+  output wire [TAG_W-1:0] lev_tag;
+  output wire lev_pass2;
+  output wire [TQ_BLKLEV_W-1:0] lev;
+
+  // reconstruction
+  output wire rec_valid;
+  output wire [TAG_W-1:0] rec_tag;
+  output wire [TQ_BLK_W-1:0] rec;
+  output wire [TQ_BLK_W-1:0] rec_src;
+
+  // DC path
+  output wire dc_valid;
+  output wire dc_slot;
+  output wire dc_comp;
+  output wire [TAG_W-1:0] dc_tag;
+  output wire [TQ_BLKLEV_W-1:0] dc_lev;
 
   // ---------------------------------------------------------------------------
   // QP / 6
   // ---------------------------------------------------------------------------
-  reg [3:0] qdiv;
+  reg [QDIV_W-1:0] qdiv;
 
   always @(*) begin
     case (in_qp)
@@ -101,11 +135,13 @@ module tq_tqr (
   reg [C_W-1:0] ctl_p4;
   reg [C_W-1:0] ctl_p5;
   reg [C_W-1:0] ctl_p6;
-  reg [15:0] tag_p7;
-  reg [15:0] tag_p8;
-  reg [15:0] tag_p9;
-  reg [15:0] tag_p10;
+  reg [TAG_W-1:0] tag_p7;
+  reg [TAG_W-1:0] tag_p8;
+  reg [TAG_W-1:0] tag_p9;
+  reg [TAG_W-1:0] tag_p10;
 
+  wire pass2_p1 = ctl_p1[C_PASS2];
+  wire two_pass_p1 = ctl_p1[C_LUMA] || ctl_p1[C_CHROMA];
   wire pass2_p6 = ctl_p6[C_PASS2];
   wire two_pass_p3 = ctl_p3[C_LUMA] || ctl_p3[C_CHROMA];
   wire two_pass_p6 = ctl_p6[C_LUMA] || ctl_p6[C_CHROMA];
@@ -143,7 +179,7 @@ module tq_tqr (
     ctl_p4  <= ctl_p3;
     ctl_p5  <= ctl_p4;
     ctl_p6  <= ctl_p5;
-    tag_p7  <= ctl_p6[C_TAG+:16];
+    tag_p7  <= ctl_p6[C_TAG+:TAG_W];
     tag_p8  <= tag_p7;
     tag_p9  <= tag_p8;
     tag_p10 <= tag_p9;
@@ -152,100 +188,108 @@ module tq_tqr (
   // ---------------------------------------------------------------------------
   // Prediction store, collectors and DC results
   // ---------------------------------------------------------------------------
-  wire [127:0] stored_pred;
-  wire [ 12:0] w0_p3;
-  wire         col_full;
-  wire [207:0] col_lanes;
-  wire         dw_en;
-  wire         dw_chroma;
-  wire         dw_slot;
-  wire         dw_comp;
-  wire [255:0] dw_val;
-  wire [ 15:0] dc_p6;
+  // Pass-1 predictions are written from the stage-1 copy, which keeps the
+  // store's write fan-out off the input port. Pass 2 reads them no earlier
+  // than TQR_DC_LAT cycles later.
+  wire [TQ_BLK_W-1:0] stored_pred;
+  wire [TQ_BLK_W-1:0] pred_p1;
+  wire [DC_W-1:0] w0_p3;
+  wire col_full;
+  wire [16*DC_W-1:0] col_lanes;
+  wire dc_wr_en;
+  wire dc_wr_chroma;
+  wire dc_wr_slot;
+  wire dc_wr_comp;
+  wire [TQ_BLKLEV_W-1:0] dc_wr_data;
+  wire [TQ_LEV_BITS-1:0] dc_p6;
 
   tq_tqr_store u_store (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .pw_en     (in_valid && !in_pass2 && (in_luma || in_chroma)),
-      .pw_slot   (in_slot),
-      .pw_blk    (in_blk),
-      .pw_pred   (in_pred),
-      .pr_slot   (in_slot),
-      .pr_blk    (in_blk),
-      .pr_pred   (stored_pred),
-      .col_en    (valid_p3 && !ctl_p3[C_PASS2] && two_pass_p3),
-      .col_chroma(ctl_p3[C_CHROMA]),
-      .col_slot  (ctl_p3[C_SLOT]),
-      .col_blk   (ctl_p3[C_BLK+:4]),
-      .col_w0    (w0_p3),
-      .col_full  (col_full),
-      .col_lanes (col_lanes),
-      .dw_en     (dw_en),
-      .dw_chroma (dw_chroma),
-      .dw_slot   (dw_slot),
-      .dw_comp   (dw_comp),
-      .dw_val    (dw_val),
-      .dr_slot   (ctl_p6[C_SLOT]),
-      .dr_blk    (ctl_p6[C_BLK+:4]),
-      .dr_val    (dc_p6)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pred_wr_en   (valid_p1 && !pass2_p1 && two_pass_p1),
+      .pred_wr_slot (ctl_p1[C_SLOT]),
+      .pred_wr_blk  (ctl_p1[C_BLK+:4]),
+      .pred_wr_data (pred_p1),
+      .pred_rd_slot (in_slot),
+      .pred_rd_blk  (in_blk),
+      .pred_rd_data (stored_pred),
+      .col_next_slot(ctl_p2[C_SLOT]),
+      .col_en       (valid_p3 && !ctl_p3[C_PASS2] && two_pass_p3),
+      .col_chroma   (ctl_p3[C_CHROMA]),
+      .col_slot     (ctl_p3[C_SLOT]),
+      .col_blk      (ctl_p3[C_BLK+:4]),
+      .col_w0       (w0_p3),
+      .col_full     (col_full),
+      .col_lanes    (col_lanes),
+      .dc_wr_en     (dc_wr_en),
+      .dc_wr_chroma (dc_wr_chroma),
+      .dc_wr_slot   (dc_wr_slot),
+      .dc_wr_comp   (dc_wr_comp),
+      .dc_wr_data   (dc_wr_data),
+      .dc_rd_slot   (ctl_p6[C_SLOT]),
+      .dc_rd_blk    (ctl_p6[C_BLK+:4]),
+      .dc_rd_data   (dc_p6)
   );
 
   // ---------------------------------------------------------------------------
   // Forward path
   // ---------------------------------------------------------------------------
-  wire [ 15:0] mf0_p3;
-  wire [ 15:0] ls0_p3;
-  wire [  7:0] round_p3;
-  wire [255:0] lev_p5;
-  wire [255:0] ls_p5;
-  wire [127:0] pred_p5;
-  wire [127:0] src_p5;
+  wire [TQ_MF_BITS-1:0] mf0_p3;
+  wire [TQ_LS_BITS-1:0] ls0_p3;
+  wire [7:0] round_p3;
+  wire [TQ_BLKLEV_W-1:0] lev_p5;
+  wire [TQ_BLKLEV_W-1:0] ls_p5;
+  wire [TQ_BLK_W-1:0] pred_p5;
+  wire [TQ_BLK_W-1:0] src_p5;
 
   tq_tqr_fwd u_fwd (
-      .clk       (clk),
-      .src       (in_src),
-      .pred      (in_replay ? stored_pred : in_pred),
-      .mf        (in_mf),
-      .ls        (in_ls),
-      .round     (in_round),
-      .qdiv_p4   (ctl_p4[C_QDIV+:4]),
-      .zero_dc_p4(ctl_p4[C_LUMA] || ctl_p4[C_CHROMA]),
-      .w0_p3     (w0_p3),
-      .mf0_p3    (mf0_p3),
-      .ls0_p3    (ls0_p3),
-      .round_p3  (round_p3),
-      .lev_p5    (lev_p5),
-      .ls_p5     (ls_p5),
-      .pred_p5   (pred_p5),
-      .src_p5    (src_p5)
+      .clk        (clk),
+      .src        (in_src),
+      .pred       (in_pred),
+      .stored_pred(stored_pred),
+      .replay     (in_replay),
+      .mf         (in_mf),
+      .ls         (in_ls),
+      .round      (in_round),
+      .qdiv_p3    (ctl_p3[C_QDIV+:QDIV_W]),
+      .zero_dc_p4 (ctl_p4[C_LUMA] || ctl_p4[C_CHROMA]),
+      .pred_p1    (pred_p1),
+      .w0_p3      (w0_p3),
+      .mf0_p3     (mf0_p3),
+      .ls0_p3     (ls0_p3),
+      .round_p3   (round_p3),
+      .lev_p5     (lev_p5),
+      .ls_p5      (ls_p5),
+      .pred_p5    (pred_p5),
+      .src_p5     (src_p5)
   );
 
   // ---------------------------------------------------------------------------
   // DC path
   // ---------------------------------------------------------------------------
   tq_tqr_dc u_dc (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .go       (col_full),
-      .go_chroma(ctl_p3[C_CHROMA]),
-      .go_slot  (ctl_p3[C_SLOT]),
-      .go_comp  (ctl_p3[C_CHROMA] && ctl_p3[C_BLK+2]),
-      .go_tag   (ctl_p3[C_TAG+:16]),
-      .go_qdiv  (ctl_p3[C_QDIV+:4]),
-      .go_round (round_p3),
-      .go_mf0   (mf0_p3),
-      .go_ls0   (ls0_p3),
-      .go_lanes (col_lanes),
-      .dw_en    (dw_en),
-      .dw_chroma(dw_chroma),
-      .dw_slot  (dw_slot),
-      .dw_comp  (dw_comp),
-      .dw_val   (dw_val),
-      .dc_valid (dc_valid),
-      .dc_slot  (dc_slot),
-      .dc_comp  (dc_comp),
-      .dc_tag   (dc_tag),
-      .dc_lev   (dc_lev)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .go          (col_full),
+      .go_chroma   (ctl_p3[C_CHROMA]),
+      .go_slot     (ctl_p3[C_SLOT]),
+      .go_comp     (ctl_p3[C_CHROMA] && ctl_p3[C_BLK+2]),
+      .go_tag      (ctl_p3[C_TAG+:TAG_W]),
+      .go_qdiv     (ctl_p3[C_QDIV+:QDIV_W]),
+      .go_round    (round_p3),
+      .go_mf0      (mf0_p3),
+      .go_ls0      (ls0_p3),
+      .go_lanes    (col_lanes),
+      .dc_wr_en    (dc_wr_en),
+      .dc_wr_chroma(dc_wr_chroma),
+      .dc_wr_slot  (dc_wr_slot),
+      .dc_wr_comp  (dc_wr_comp),
+      .dc_wr_data  (dc_wr_data),
+      .dc_valid    (dc_valid),
+      .dc_slot     (dc_slot),
+      .dc_comp     (dc_comp),
+      .dc_tag      (dc_tag),
+      .dc_lev      (dc_lev)
   );
 
   // ---------------------------------------------------------------------------
@@ -257,7 +301,7 @@ module tq_tqr (
       .ls_p5    (ls_p5),
       .pred_p5  (pred_p5),
       .src_p5   (src_p5),
-      .qdiv_p6  (ctl_p6[C_QDIV+:4]),
+      .qdiv_p5  (ctl_p5[C_QDIV+:QDIV_W]),
       .inject_p6(pass2_p6 && two_pass_p6),
       .dc_p6    (dc_p6),
       .rec_p10  (rec),
@@ -268,7 +312,7 @@ module tq_tqr (
   // Outputs
   // ---------------------------------------------------------------------------
   assign lev_valid = valid_p5;
-  assign lev_tag   = ctl_p5[C_TAG+:16];
+  assign lev_tag   = ctl_p5[C_TAG+:TAG_W];
   assign lev_pass2 = ctl_p5[C_PASS2];
   assign lev       = lev_p5;
   assign rec_valid = recv_p10;

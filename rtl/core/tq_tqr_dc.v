@@ -3,28 +3,28 @@
 // =============================================================================
 
 module tq_tqr_dc (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         go,
-    input  wire         go_chroma,
-    input  wire         go_slot,
-    input  wire         go_comp,
-    input  wire [ 15:0] go_tag,
-    input  wire [  3:0] go_qdiv,
-    input  wire [  7:0] go_round,
-    input  wire [ 15:0] go_mf0,
-    input  wire [ 15:0] go_ls0,
-    input  wire [207:0] go_lanes,
-    output wire         dw_en,
-    output wire         dw_chroma,
-    output wire         dw_slot,
-    output wire         dw_comp,
-    output wire [255:0] dw_val,
-    output wire         dc_valid,
-    output wire         dc_slot,
-    output wire         dc_comp,
-    output wire [ 15:0] dc_tag,
-    output wire [255:0] dc_lev
+    clk,
+    rst_n,
+    go,
+    go_chroma,
+    go_slot,
+    go_comp,
+    go_tag,
+    go_qdiv,
+    go_round,
+    go_mf0,
+    go_ls0,
+    go_lanes,
+    dc_wr_en,
+    dc_wr_chroma,
+    dc_wr_slot,
+    dc_wr_comp,
+    dc_wr_data,
+    dc_valid,
+    dc_slot,
+    dc_comp,
+    dc_tag,
+    dc_lev
 );
 
   `include "tq_defs.vh"
@@ -34,20 +34,24 @@ module tq_tqr_dc (
   localparam integer HR_W = 15;  // after the first Hadamard pass
   localparam integer HC_W = 17;  // after the second, before >>> 1
   localparam integer T_W = 16;  // |t| <= 32640
-  localparam integer QP_W = 32;  // |t| x MF
-  localparam integer QS_W = QP_W - 7;  // after the minimum shift of 7
-  localparam integer MAG_W = 15;  // |Z| <= 32640
+  localparam integer MAG_W = 15;  // |t| and |Z| <= 32640
+  localparam integer CSA_LEVELS = 6;  // 17 rows to 2
+  localparam integer QSUM_W = 32;  // product, MF and rounding term
+  localparam integer QWIN_W = QSUM_W + 8;  // room for the widest shift
+  localparam integer ROUND_W = 24;  // 2R << 15
   localparam integer IR_W = 18;  // inverse, first pass
   localparam integer IC_W = 20;  // inverse, second pass
   localparam integer G_W = 17;  // luma clipped, chroma |g| <= 65280
-  localparam integer P_W = 33;  // g x LS
-  localparam integer Y_W = P_W + 4;  // after a left shift of up to 4
+  localparam integer P_W = 33;  // rounded g x LS, signed
+  localparam integer TOP_W = 21;  // P'[32:12], all equal when P' fits at exponent 9
+  localparam integer DRND_W = 6;
+  localparam integer TAG_W = 16;
+  localparam integer QDIV_W = 4;
   localparam [3:0] QSHIFT_MIN = 4'd7;
-  localparam [3:0] QDIV_DC_ROUND = 4'd6;
   localparam signed [IC_W-1:0] G_MAX = 32767;
   localparam signed [IC_W-1:0] G_MIN = -32768;
-  localparam signed [Y_W-1:0] DC_MAX = 32767;
-  localparam signed [Y_W-1:0] DC_MIN = -32768;
+  localparam [TQ_LEV_BITS-1:0] DC_MAX = 16'h7FFF;
+  localparam [TQ_LEV_BITS-1:0] DC_MIN = 16'h8000;
 
   // control bundle fields
   localparam integer C_QDIV = 0;  // [3:0]
@@ -57,8 +61,46 @@ module tq_tqr_dc (
   localparam integer C_TAG = 7;  // [22:7]
   localparam integer C_W = 23;
 
+  input wire clk;
+  input wire rst_n;
+  input wire go;
+  input wire go_chroma;
+  input wire go_slot;
+  input wire go_comp;
+  input wire [TAG_W-1:0] go_tag;
+  input wire [QDIV_W-1:0] go_qdiv;
+  input wire [7:0] go_round;
+  input wire [TQ_MF_BITS-1:0] go_mf0;
+  input wire [TQ_LS_BITS-1:0] go_ls0;
+  input wire [N*IN_W-1:0] go_lanes;
+  output wire dc_wr_en;
+  output wire dc_wr_chroma;
+  output wire dc_wr_slot;
+  output wire dc_wr_comp;
+  output wire [TQ_BLKLEV_W-1:0] dc_wr_data;
+  output wire dc_valid;
+  output wire dc_slot;
+  output wire dc_comp;
+  output wire [TAG_W-1:0] dc_tag;
+  output wire [TQ_BLKLEV_W-1:0] dc_lev;
+
   genvar i;
+  genvar j;
   genvar k;
+  genvar l;
+
+  // rows left after some 3:2 levels
+  function integer csa_rows;
+    input integer rows;
+    input integer levels;
+    integer level;
+    begin
+      csa_rows = rows;
+      for (level = 0; level < levels; level = level + 1) begin
+        csa_rows = 2 * (csa_rows / 3) + csa_rows % 3;
+      end
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Control pipeline
@@ -116,46 +158,48 @@ module tq_tqr_dc (
   reg [TQ_LS_BITS-1:0] ls0_p9;
   reg [TQ_LS_BITS-1:0] ls0_p10;
   reg [7:0] round_p4;
-  reg [7:0] round_p5;
-  reg [7:0] round_p6;
-
-  always @(posedge clk) begin
-    ctl_p4   <= {go_tag, go_slot, go_comp, go_chroma, go_qdiv};
-    ctl_p5   <= ctl_p4;
-    ctl_p6   <= ctl_p5;
-    ctl_p7   <= ctl_p6;
-    ctl_p8   <= ctl_p7;
-    ctl_p9   <= ctl_p8;
-    ctl_p10  <= ctl_p9;
-    ctl_p11  <= ctl_p10;
-    ctl_p12  <= ctl_p11;
-    mf0_p4   <= go_mf0;
-    mf0_p5   <= mf0_p4;
-    ls0_p4   <= go_ls0;
-    ls0_p5   <= ls0_p4;
-    ls0_p6   <= ls0_p5;
-    ls0_p7   <= ls0_p6;
-    ls0_p8   <= ls0_p7;
-    ls0_p9   <= ls0_p8;
-    ls0_p10  <= ls0_p9;
-    round_p4 <= go_round;
-    round_p5 <= round_p4;
-    round_p6 <= round_p5;
-  end
+  reg [ROUND_W-1:0] round_term_p5;
 
   wire chroma_p4 = ctl_p4[C_CHROMA];
+  wire [3:0] qdiv_p4 = ctl_p4[C_QDIV+:4];
   wire chroma_p8 = ctl_p8[C_CHROMA];
   wire chroma_p9 = ctl_p9[C_CHROMA];
   wire [3:0] qdiv_p6 = ctl_p6[C_QDIV+:4];
-  wire [3:0] qdiv_p11 = ctl_p11[C_QDIV+:4];
+  wire [3:0] qdiv_p10 = ctl_p10[C_QDIV+:4];
+  wire chroma_p10 = ctl_p10[C_CHROMA];
+  wire [3:0] qdiv_p12 = ctl_p12[C_QDIV+:4];
+  wire chroma_p12 = ctl_p12[C_CHROMA];
   wire chroma_p11 = ctl_p11[C_CHROMA];
+
+  always @(posedge clk) begin
+    ctl_p4 <= {go_tag, go_slot, go_comp, go_chroma, go_qdiv};
+    ctl_p5 <= ctl_p4;
+    ctl_p6 <= ctl_p5;
+    ctl_p7 <= ctl_p6;
+    ctl_p8 <= ctl_p7;
+    ctl_p9 <= ctl_p8;
+    ctl_p10 <= ctl_p9;
+    ctl_p11 <= ctl_p10;
+    ctl_p12 <= ctl_p11;
+    mf0_p4 <= go_mf0;
+    mf0_p5 <= mf0_p4;
+    ls0_p4 <= go_ls0;
+    ls0_p5 <= ls0_p4;
+    ls0_p6 <= ls0_p5;
+    ls0_p7 <= ls0_p6;
+    ls0_p8 <= ls0_p7;
+    ls0_p9 <= ls0_p8;
+    ls0_p10 <= ls0_p9;
+    round_p4 <= go_round;
+    round_term_p5 <= {{(ROUND_W - 9) {1'b0}}, round_p4, 1'b0} << (QSHIFT_MIN + qdiv_p4);
+  end
 
   // ---------------------------------------------------------------------------
   // Stage 4: first Hadamard pass
   // ---------------------------------------------------------------------------
   // Luma lanes are the 16 blocks by position. Chroma uses lanes 0 to 3 for
   // the 2x2 array of the component and leaves the rest at zero.
-  reg [N*HR_W-1:0] hr_p4;
+  reg  [N*HR_W-1:0] hr_p4;
   wire [4*IN_W-1:0] cb_lanes = go_comp ? go_lanes[4*IN_W+:4*IN_W] : go_lanes[0+:4*IN_W];
 
   generate
@@ -193,10 +237,9 @@ module tq_tqr_dc (
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Stage 5: second Hadamard pass, luma >>> 1, magnitude
+  // Stage 5: second Hadamard pass, luma >>> 1
   // ---------------------------------------------------------------------------
-  reg  [ N*T_W-1:0] tmag_p5;
-  reg  [     N-1:0] tneg_p5;
+  reg  [ N*T_W-1:0] t_p5;
   wire [N*HC_W-1:0] hc;
 
   generate
@@ -234,23 +277,79 @@ module tq_tqr_dc (
       end
 
       always @(posedge clk) begin
-        tmag_p5[i*T_W+:T_W] <= t[T_W-1] ? (~t + 1'b1) : t;
-        tneg_p5[i]          <= t[T_W-1];
+        t_p5[i*T_W+:T_W] <= t;
       end
     end
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Stage 6: quantizer multiply
+  // Stage 6: ones' complement, quantizer multiply to carry-save form
   // ---------------------------------------------------------------------------
-  reg [N*QP_W-1:0] qprod_p6;
-  reg [     N-1:0] tneg_p6;
+  // A negative t gives |t| - 1 to the multiplier, and the missing MF joins
+  // the partial products with the rounding term 2f. The product leaves this
+  // stage as a sum and a carry word, and its carry chain is the stage-7 adder.
+  reg [N*QSUM_W-1:0] qsum_p6;
+  reg [N*QSUM_W-1:0] qcarry_p6;
+  reg [N-1:0] tneg_p6;
 
   generate
     for (i = 0; i < N; i = i + 1) begin : g_qmul
+      localparam integer ROWS = MAG_W + 2;
+      localparam integer WIDTH = QSUM_W;
+      wire [T_W-1:0] t = t_p5[i*T_W+:T_W];
+      wire tneg = t[T_W-1];
+      wire [MAG_W-1:0] tmag = t[MAG_W-1:0] ^ {MAG_W{tneg}};
+      wire [WIDTH-1:0] wide_mf = {{(WIDTH - TQ_MF_BITS) {1'b0}}, mf0_p5};
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [(CSA_LEVELS+1)*ROWS*WIDTH-1:0] tree;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      // partial products
+      for (j = 0; j < MAG_W; j = j + 1) begin : g_partial
+        assign tree[j*WIDTH+:WIDTH] = tmag[j] ? (wide_mf << j) : {WIDTH{1'b0}};
+      end
+
+      assign tree[MAG_W*WIDTH+:WIDTH] = tneg ? wide_mf : {WIDTH{1'b0}};
+      assign tree[(MAG_W+1)*WIDTH+:WIDTH] = {{(WIDTH - ROUND_W) {1'b0}}, round_term_p5};
+
+      // carry-save tree
+      for (l = 0; l < CSA_LEVELS; l = l + 1) begin : g_csa_level
+        for (j = 0; j < ROWS; j = j + 1) begin : g_csa_row
+          localparam integer IN_ROWS = csa_rows(ROWS, l);
+          localparam integer GROUPS = IN_ROWS / 3;
+          localparam integer OUT_ROWS = csa_rows(ROWS, l + 1);
+          localparam integer BASE = l * ROWS;
+          wire [WIDTH-1:0] out_row;
+
+          if (j < 2 * GROUPS) begin : g_csa
+            wire [WIDTH-1:0] a = tree[(BASE+3*(j/2))*WIDTH+:WIDTH];
+            wire [WIDTH-1:0] b = tree[(BASE+3*(j/2)+1)*WIDTH+:WIDTH];
+            wire [WIDTH-1:0] c = tree[(BASE+3*(j/2)+2)*WIDTH+:WIDTH];
+
+            if (j % 2 == 0) begin : g_sum
+              assign out_row = a ^ b ^ c;
+            end else begin : g_carry
+              // the carry out of the top bit is dropped, as in the modular sum
+              /* verilator lint_off UNUSEDSIGNAL */
+              wire [WIDTH-1:0] major = (a & b) | (a & c) | (b & c);
+              /* verilator lint_on UNUSEDSIGNAL */
+
+              assign out_row = {major[WIDTH-2:0], 1'b0};
+            end
+          end else if (j < OUT_ROWS) begin : g_pass
+            assign out_row = tree[(BASE+3*GROUPS+j-2*GROUPS)*WIDTH+:WIDTH];
+          end else begin : g_zero
+            assign out_row = {WIDTH{1'b0}};
+          end
+
+          assign tree[(BASE+ROWS+j)*WIDTH+:WIDTH] = out_row;
+        end
+      end
+
       always @(posedge clk) begin
-        qprod_p6[i*QP_W+:QP_W] <= {{TQ_MF_BITS{1'b0}}, tmag_p5[i*T_W+:T_W]} * {{T_W{1'b0}}, mf0_p5};
-        tneg_p6[i] <= tneg_p5[i];
+        qsum_p6[i*QSUM_W+:QSUM_W]   <= tree[CSA_LEVELS*ROWS*WIDTH+:WIDTH];
+        qcarry_p6[i*QSUM_W+:QSUM_W] <= tree[(CSA_LEVELS*ROWS+1)*WIDTH+:WIDTH];
+        tneg_p6[i]                  <= tneg;
       end
     end
   endgenerate
@@ -258,21 +357,68 @@ module tq_tqr_dc (
   // ---------------------------------------------------------------------------
   // Stage 7: (|t| x MF + 2f) >> (qbits + 1)
   // ---------------------------------------------------------------------------
-  reg  [N*MAG_W-1:0] mag_p7;
-  reg  [      N-1:0] tneg_p7;
-  wire [        3:0] qshift = QSHIFT_MIN + qdiv_p6;
+  reg [N*MAG_W-1:0] mag_p7;
+  reg [      N-1:0] tneg_p7;
 
   generate
     for (i = 0; i < N; i = i + 1) begin : g_qrnd
-      // The top bits of scaled are zero after the shift, and |Z| <= 32640
-      // leaves the top bit of total at zero.
+      localparam integer ADD_W = QSUM_W;
+      localparam integer ADD_LEVELS = 5;
+      wire [ADD_W-1:0] add_a = qsum_p6[i*QSUM_W+:QSUM_W];
+      wire [ADD_W-1:0] add_b = qcarry_p6[i*QSUM_W+:QSUM_W];
+
+      // The sum is built as a parallel-prefix adder because synthesis at
+      // default effort gives this carry chain a ripple adder.
+      // parallel-prefix carries
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [QP_W-1:0] scaled = qprod_p6[i*QP_W+:QP_W] >> qshift;
-      wire [QS_W-1:0] total = scaled[QS_W-1:0] + {{(QS_W - 9) {1'b0}}, round_p6, 1'b0};
+      wire [(ADD_LEVELS+1)*ADD_W-1:0] carry_gen;
+      wire [(ADD_LEVELS+1)*ADD_W-1:0] carry_prop;
       /* verilator lint_on UNUSEDSIGNAL */
+      wire [ADD_W-1:0] add_sum;
+
+      assign carry_gen[0+:ADD_W]  = add_a & add_b;
+      assign carry_prop[0+:ADD_W] = add_a ^ add_b;
+
+      for (l = 0; l < ADD_LEVELS; l = l + 1) begin : g_prefix_level
+        for (j = 0; j < ADD_W; j = j + 1) begin : g_prefix_bit
+          localparam integer HERE = l * ADD_W + j;
+          localparam integer NEXT = HERE + ADD_W;
+
+          if (j >= (1 << l)) begin : g_merge
+            assign carry_gen[NEXT]  = carry_gen[HERE] | (carry_prop[HERE] & carry_gen[HERE-(1<<l)]);
+            assign carry_prop[NEXT] = carry_prop[HERE] & carry_prop[HERE-(1<<l)];
+          end else begin : g_keep
+            assign carry_gen[NEXT]  = carry_gen[HERE];
+            assign carry_prop[NEXT] = carry_prop[HERE];
+          end
+        end
+      end
+
+      assign add_sum = carry_prop[0+:ADD_W] ^ {carry_gen[ADD_LEVELS*ADD_W+:ADD_W-1], 1'b0};
+
+      wire [QSUM_W-1:0] total = add_sum;
+      // |Z| <= 32640, so the bits above the window are zero
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [QWIN_W-1:0] window = {{(QWIN_W - QSUM_W) {1'b0}}, total};
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg  [ MAG_W-1:0] mag;
+
+      always @(*) begin
+        case (qdiv_p6)
+          4'd0:    mag = window[16+:MAG_W];
+          4'd1:    mag = window[17+:MAG_W];
+          4'd2:    mag = window[18+:MAG_W];
+          4'd3:    mag = window[19+:MAG_W];
+          4'd4:    mag = window[20+:MAG_W];
+          4'd5:    mag = window[21+:MAG_W];
+          4'd6:    mag = window[22+:MAG_W];
+          4'd7:    mag = window[23+:MAG_W];
+          default: mag = window[24+:MAG_W];
+        endcase
+      end
 
       always @(posedge clk) begin
-        mag_p7[i*MAG_W+:MAG_W] <= total[9+:MAG_W];
+        mag_p7[i*MAG_W+:MAG_W] <= mag;
         tneg_p7[i]             <= tneg_p6[i];
       end
     end
@@ -376,57 +522,206 @@ module tq_tqr_dc (
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Stage 11: dequantizer multiply
+  // Stage 11: dequantizer multiply to carry-save form
   // ---------------------------------------------------------------------------
-  reg [N*P_W-1:0] prod_p11;
+  // Luma is ((P x 2^(q/6 - 5)) + (q/6 < 6)) >> 1 and chroma is
+  // (P x 2^(qc/6 - 4)) >> 1. With the exponent e = q/6 for luma and qc/6 + 1
+  // for chroma, both are P' x 2^(e - 6), where P' adds the luma rounding
+  // constant 2^(5 - q/6) to the product. P' leaves this stage as a sum and a
+  // carry word, and its carry chain is the stage-12 adder. The rows follow
+  // the bits of g, so that LS, common to all lanes, drives no row select.
+  reg [N*P_W-1:0] dsum_p11;
+  reg [N*P_W-1:0] dcarry_p11;
+  reg [DRND_W-1:0] drnd;
+  wire [P_W-1:0] wide_ls = {{(P_W - TQ_LS_BITS) {1'b0}}, ls0_p10};
+
+  always @(*) begin
+    case (qdiv_p10)
+      4'd0:    drnd = 6'd32;
+      4'd1:    drnd = 6'd16;
+      4'd2:    drnd = 6'd8;
+      4'd3:    drnd = 6'd4;
+      4'd4:    drnd = 6'd2;
+      4'd5:    drnd = 6'd1;
+      default: drnd = 6'd0;
+    endcase
+    if (chroma_p10) begin
+      drnd = 6'd0;
+    end
+  end
 
   generate
     for (i = 0; i < N; i = i + 1) begin : g_dmul
+      localparam integer ROWS = G_W + 1;
+      localparam integer WIDTH = P_W;
       wire [G_W-1:0] g = g_p10[i*G_W+:G_W];
-      wire signed [P_W-1:0] gx = $signed({{(P_W - G_W) {g[G_W-1]}}, g});
-      wire signed [P_W-1:0] scale = $signed({{(P_W - TQ_LS_BITS) {1'b0}}, ls0_p10});
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [(CSA_LEVELS+1)*ROWS*WIDTH-1:0] tree;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      // partial products, the +1 of the negated row in the free bit 0 of row 1
+      assign tree[0+:WIDTH] = g[0] ? wide_ls : {WIDTH{1'b0}};
+      assign tree[WIDTH+:WIDTH] = (g[1] ? (wide_ls << 1) : {WIDTH{1'b0}}) |
+                                  {{(WIDTH - 1) {1'b0}}, g[G_W-1]};
+
+      for (j = 2; j < G_W - 1; j = j + 1) begin : g_partial
+        assign tree[j*WIDTH+:WIDTH] = g[j] ? (wide_ls << j) : {WIDTH{1'b0}};
+      end
+
+      assign tree[(G_W-1)*WIDTH+:WIDTH] = g[G_W-1] ? ~(wide_ls << (G_W - 1)) : {WIDTH{1'b0}};
+      assign tree[G_W*WIDTH+:WIDTH] = {{(WIDTH - DRND_W) {1'b0}}, drnd};
+
+      // carry-save tree
+      for (l = 0; l < CSA_LEVELS; l = l + 1) begin : g_csa_level
+        for (j = 0; j < ROWS; j = j + 1) begin : g_csa_row
+          localparam integer IN_ROWS = csa_rows(ROWS, l);
+          localparam integer GROUPS = IN_ROWS / 3;
+          localparam integer OUT_ROWS = csa_rows(ROWS, l + 1);
+          localparam integer BASE = l * ROWS;
+          wire [WIDTH-1:0] out_row;
+
+          if (j < 2 * GROUPS) begin : g_csa
+            wire [WIDTH-1:0] a = tree[(BASE+3*(j/2))*WIDTH+:WIDTH];
+            wire [WIDTH-1:0] b = tree[(BASE+3*(j/2)+1)*WIDTH+:WIDTH];
+            wire [WIDTH-1:0] c = tree[(BASE+3*(j/2)+2)*WIDTH+:WIDTH];
+
+            if (j % 2 == 0) begin : g_sum
+              assign out_row = a ^ b ^ c;
+            end else begin : g_carry
+              // the carry out of the top bit is dropped, as in the modular sum
+              /* verilator lint_off UNUSEDSIGNAL */
+              wire [WIDTH-1:0] major = (a & b) | (a & c) | (b & c);
+              /* verilator lint_on UNUSEDSIGNAL */
+
+              assign out_row = {major[WIDTH-2:0], 1'b0};
+            end
+          end else if (j < OUT_ROWS) begin : g_pass
+            assign out_row = tree[(BASE+3*GROUPS+j-2*GROUPS)*WIDTH+:WIDTH];
+          end else begin : g_zero
+            assign out_row = {WIDTH{1'b0}};
+          end
+
+          assign tree[(BASE+ROWS+j)*WIDTH+:WIDTH] = out_row;
+        end
+      end
 
       always @(posedge clk) begin
-        prod_p11[i*P_W+:P_W] <= $unsigned(gx * scale);
+        dsum_p11[i*P_W+:P_W]   <= tree[CSA_LEVELS*ROWS*WIDTH+:WIDTH];
+        dcarry_p11[i*P_W+:P_W] <= tree[(CSA_LEVELS*ROWS+1)*WIDTH+:WIDTH];
       end
     end
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Stage 12: DC scaling and clip
+  // Stage 12: product sum
   // ---------------------------------------------------------------------------
-  // Luma is ((P x 2^(q/6 - 5)) + (q/6 < 6)) >> 1 and chroma is
-  // (P x 2^(qc/6 - 4)) >> 1, so one shifter serves both.
-  wire [3:0] dexp = qdiv_p11 + {3'd0, chroma_p11};
-  wire round_up = !chroma_p11 && (qdiv_p11 < QDIV_DC_ROUND);
+  reg [N*P_W-1:0] prod_p12;
+
+  generate
+    for (i = 0; i < N; i = i + 1) begin : g_dsum
+      localparam integer ADD_W = P_W;
+      localparam integer ADD_LEVELS = 6;
+      wire [ADD_W-1:0] add_a = dsum_p11[i*P_W+:P_W];
+      wire [ADD_W-1:0] add_b = dcarry_p11[i*P_W+:P_W];
+
+      // The sum is built as a parallel-prefix adder because synthesis at
+      // default effort gives this carry chain a ripple adder.
+      // parallel-prefix carries
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [(ADD_LEVELS+1)*ADD_W-1:0] carry_gen;
+      wire [(ADD_LEVELS+1)*ADD_W-1:0] carry_prop;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [ADD_W-1:0] add_sum;
+
+      assign carry_gen[0+:ADD_W]  = add_a & add_b;
+      assign carry_prop[0+:ADD_W] = add_a ^ add_b;
+
+      for (l = 0; l < ADD_LEVELS; l = l + 1) begin : g_prefix_level
+        for (j = 0; j < ADD_W; j = j + 1) begin : g_prefix_bit
+          localparam integer HERE = l * ADD_W + j;
+          localparam integer NEXT = HERE + ADD_W;
+
+          if (j >= (1 << l)) begin : g_merge
+            assign carry_gen[NEXT]  = carry_gen[HERE] | (carry_prop[HERE] & carry_gen[HERE-(1<<l)]);
+            assign carry_prop[NEXT] = carry_prop[HERE] & carry_prop[HERE-(1<<l)];
+          end else begin : g_keep
+            assign carry_gen[NEXT]  = carry_gen[HERE];
+            assign carry_prop[NEXT] = carry_prop[HERE];
+          end
+        end
+      end
+
+      assign add_sum = carry_prop[0+:ADD_W] ^ {carry_gen[ADD_LEVELS*ADD_W+:ADD_W-1], 1'b0};
+
+      always @(posedge clk) begin
+        prod_p12[i*P_W+:P_W] <= add_sum;
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // DC scaling and clip into the result store
+  // ---------------------------------------------------------------------------
+  // This runs in the cycle after stage 12 and the store is written at its
+  // end. Pass 2 reads the store no earlier than six cycles later. Only 16 bits
+  // of P' are shifted, and a P' that does not fit is caught from its leading
+  // bits.
+  wire [3:0] dexp = qdiv_p12 + {3'd0, chroma_p12};
   wire [N*TQ_LEV_BITS-1:0] dcval;
 
   generate
     for (i = 0; i < N; i = i + 1) begin : g_dscale
-      wire signed [P_W-1:0] prod = $signed(prod_p11[i*P_W+:P_W]);
-      wire signed [Y_W-1:0] ext = $signed({{(Y_W - P_W) {prod[P_W-1]}}, prod});
-      reg signed  [Y_W-1:0] scaled;
-      wire signed [Y_W-1:0] bumped = scaled + $signed({{(Y_W - 1) {1'b0}}, round_up});
-      wire signed [Y_W-1:0] rounded = bumped >>> 1;
+      wire [P_W-1:0] prod = prod_p12[i*P_W+:P_W];
+      wire [TOP_W-1:0] top = prod[P_W-1:P_W-TOP_W];
+      reg fits;
+      reg [TQ_LEV_BITS-1:0] scaled;
 
       always @(*) begin
         case (dexp)
-          4'd0:    scaled = ext >>> 5;
-          4'd1:    scaled = ext >>> 4;
-          4'd2:    scaled = ext >>> 3;
-          4'd3:    scaled = ext >>> 2;
-          4'd4:    scaled = ext >>> 1;
-          4'd5:    scaled = ext;
-          4'd6:    scaled = ext <<< 1;
-          4'd7:    scaled = ext <<< 2;
-          4'd8:    scaled = ext <<< 3;
-          default: scaled = ext <<< 4;
+          4'd0: begin
+            fits   = (~|top[TOP_W-1:9]) | (&top[TOP_W-1:9]);
+            scaled = prod[21:6];
+          end
+          4'd1: begin
+            fits   = (~|top[TOP_W-1:8]) | (&top[TOP_W-1:8]);
+            scaled = prod[20:5];
+          end
+          4'd2: begin
+            fits   = (~|top[TOP_W-1:7]) | (&top[TOP_W-1:7]);
+            scaled = prod[19:4];
+          end
+          4'd3: begin
+            fits   = (~|top[TOP_W-1:6]) | (&top[TOP_W-1:6]);
+            scaled = prod[18:3];
+          end
+          4'd4: begin
+            fits   = (~|top[TOP_W-1:5]) | (&top[TOP_W-1:5]);
+            scaled = prod[17:2];
+          end
+          4'd5: begin
+            fits   = (~|top[TOP_W-1:4]) | (&top[TOP_W-1:4]);
+            scaled = prod[16:1];
+          end
+          4'd6: begin
+            fits   = (~|top[TOP_W-1:3]) | (&top[TOP_W-1:3]);
+            scaled = prod[15:0];
+          end
+          4'd7: begin
+            fits   = (~|top[TOP_W-1:2]) | (&top[TOP_W-1:2]);
+            scaled = {prod[14:0], 1'b0};
+          end
+          4'd8: begin
+            fits   = (~|top[TOP_W-1:1]) | (&top[TOP_W-1:1]);
+            scaled = {prod[13:0], 2'b0};
+          end
+          default: begin
+            fits   = (~|top) | (&top);
+            scaled = {prod[12:0], 3'b0};
+          end
         endcase
       end
 
-      assign dcval[i*TQ_LEV_BITS+:TQ_LEV_BITS] = (rounded > DC_MAX) ? DC_MAX[TQ_LEV_BITS-1:0] :
-                                                 (rounded < DC_MIN) ? DC_MIN[TQ_LEV_BITS-1:0] :
-                                                 rounded[TQ_LEV_BITS-1:0];
+      assign dcval[i*TQ_LEV_BITS+:TQ_LEV_BITS] = fits ? scaled : prod[P_W-1] ? DC_MIN : DC_MAX;
     end
   endgenerate
 
@@ -445,15 +740,15 @@ module tq_tqr_dc (
     lev_p12 <= chroma_p11 ? {{(12 * TQ_LEV_BITS) {1'b0}}, lev_p11[0+:4*TQ_LEV_BITS]} : lev_p11;
   end
 
-  assign dw_en     = valid_p11;
-  assign dw_chroma = chroma_p11;
-  assign dw_slot   = ctl_p11[C_SLOT];
-  assign dw_comp   = ctl_p11[C_COMP];
-  assign dw_val    = dcval;
-  assign dc_valid  = valid_p12;
-  assign dc_slot   = ctl_p12[C_SLOT];
-  assign dc_comp   = ctl_p12[C_COMP];
-  assign dc_tag    = ctl_p12[C_TAG+:16];
-  assign dc_lev    = lev_p12;
+  assign dc_wr_en     = valid_p12;
+  assign dc_wr_chroma = ctl_p12[C_CHROMA];
+  assign dc_wr_slot   = ctl_p12[C_SLOT];
+  assign dc_wr_comp   = ctl_p12[C_COMP];
+  assign dc_wr_data   = dcval;
+  assign dc_valid     = valid_p12;
+  assign dc_slot      = ctl_p12[C_SLOT];
+  assign dc_comp      = ctl_p12[C_COMP];
+  assign dc_tag       = ctl_p12[C_TAG+:16];
+  assign dc_lev       = lev_p12;
 
 endmodule

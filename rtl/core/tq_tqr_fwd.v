@@ -3,102 +3,146 @@
 // =============================================================================
 
 module tq_tqr_fwd (
-    input  wire         clk,
-    input  wire [127:0] src,
-    input  wire [127:0] pred,
-    input  wire [255:0] mf,
-    input  wire [255:0] ls,
-    input  wire [  7:0] round,
-    input  wire [  3:0] qdiv_p4,
-    input  wire         zero_dc_p4,
-    output wire [ 12:0] w0_p3,
-    output wire [ 15:0] mf0_p3,
-    output wire [ 15:0] ls0_p3,
-    output wire [  7:0] round_p3,
-    output wire [255:0] lev_p5,
-    output wire [255:0] ls_p5,
-    output wire [127:0] pred_p5,
-    output wire [127:0] src_p5
+    clk,
+    src,
+    pred,
+    stored_pred,
+    replay,
+    mf,
+    ls,
+    round,
+    qdiv_p3,
+    zero_dc_p4,
+    pred_p1,
+    w0_p3,
+    mf0_p3,
+    ls0_p3,
+    round_p3,
+    lev_p5,
+    ls_p5,
+    pred_p5,
+    src_p5
 );
 
   `include "tq_defs.vh"
 
   localparam integer N = 16;
+  localparam integer QDIV_W = 4;
   localparam integer RES_W = 9;  // src - pred
   localparam integer ROW_W = 12;  // |row| <= 1530
   localparam integer COL_W = 15;  // |W| <= 9180
+  localparam integer MAG_W = COL_W - 1;
   localparam integer DC_W = 13;  // |W[0]| <= 4080
-  localparam integer PROD_W = COL_W + TQ_MF_BITS;
-  localparam integer QSUM_W = PROD_W - 6;  // after the minimum shift of 7, plus a sign bit
+  localparam integer CSA_LEVELS = 6;  // 16 rows to 2
+  localparam integer SUM_W = 32;  // |W| x MF + f - 2^qbits, signed
+  localparam integer ROUND_W = 25;  // (R - 256) << 15, signed
+  localparam integer WIN_W = SUM_W + 8;  // sign-extended for the widest shift
   localparam [3:0] QSHIFT_MIN = 4'd7;  // qbits - 8 at QP 0
-  localparam [8:0] ROUND_ONE = 9'd256;
+
+  input wire clk;
+  input wire [TQ_BLK_W-1:0] src;
+  input wire [TQ_BLK_W-1:0] pred;
+  input wire [TQ_BLK_W-1:0] stored_pred;
+  input wire replay;
+  input wire [TQ_BLKLEV_W-1:0] mf;
+  input wire [TQ_BLKLEV_W-1:0] ls;
+  input wire [7:0] round;
+  input wire [QDIV_W-1:0] qdiv_p3;
+  input wire zero_dc_p4;
+  output wire [TQ_BLK_W-1:0] pred_p1;
+  output wire [DC_W-1:0] w0_p3;
+  output wire [TQ_MF_BITS-1:0] mf0_p3;
+  output wire [TQ_LS_BITS-1:0] ls0_p3;
+  output wire [7:0] round_p3;
+  output wire [TQ_BLKLEV_W-1:0] lev_p5;
+  output wire [TQ_BLKLEV_W-1:0] ls_p5;
+  output wire [TQ_BLK_W-1:0] pred_p5;
+  output wire [TQ_BLK_W-1:0] src_p5;
 
   genvar i;
+  genvar j;
   genvar k;
+  genvar l;
+
+  // rows left after some 3:2 levels
+  function integer csa_rows;
+    input integer rows;
+    input integer levels;
+    integer level;
+    begin
+      csa_rows = rows;
+      for (level = 0; level < levels; level = level + 1) begin
+        csa_rows = 2 * (csa_rows / 3) + csa_rows % 3;
+      end
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Delay lines
   // ---------------------------------------------------------------------------
-  reg [127:0] src_p1;
-  reg [127:0] src_p2;
-  reg [127:0] src_p3;
-  reg [127:0] src_p4;
-  reg [127:0] src_p5_q;
-  reg [127:0] pred_p1;
-  reg [127:0] pred_p2;
-  reg [127:0] pred_p3;
-  reg [127:0] pred_p4;
-  reg [127:0] pred_p5_q;
-  reg [255:0] mf_p1;
-  reg [255:0] mf_p2;
-  reg [255:0] mf_p3;
-  reg [255:0] ls_p1;
-  reg [255:0] ls_p2;
-  reg [255:0] ls_p3;
-  reg [255:0] ls_p4;
-  reg [255:0] ls_p5_q;
-  reg [  7:0] round_p1;
-  reg [  7:0] round_p2;
-  reg [  7:0] round_p3_q;
-  reg [  7:0] round_p4;
-  reg [  8:0] round_neg_p4;
+  reg [TQ_BLK_W-1:0] src_p1;
+  reg [TQ_BLK_W-1:0] src_p2;
+  reg [TQ_BLK_W-1:0] src_p3;
+  reg [TQ_BLK_W-1:0] src_p4;
+  reg [TQ_BLK_W-1:0] src_p5_q;
+  reg [TQ_BLK_W-1:0] pred_p1_q;
+  reg [TQ_BLK_W-1:0] pred_p2;
+  reg [TQ_BLK_W-1:0] pred_p3;
+  reg [TQ_BLK_W-1:0] pred_p4;
+  reg [TQ_BLK_W-1:0] pred_p5_q;
+  reg [TQ_BLKLEV_W-1:0] mf_p1;
+  reg [TQ_BLKLEV_W-1:0] mf_p2;
+  reg [TQ_BLKLEV_W-1:0] mf_p3;
+  reg [TQ_BLKLEV_W-1:0] ls_p1;
+  reg [TQ_BLKLEV_W-1:0] ls_p2;
+  reg [TQ_BLKLEV_W-1:0] ls_p3;
+  reg [TQ_BLKLEV_W-1:0] ls_p4;
+  reg [TQ_BLKLEV_W-1:0] ls_p5_q;
+  reg [7:0] round_p1;
+  reg [7:0] round_p2;
+  reg [7:0] round_p3_q;
+  reg [QDIV_W-1:0] qdiv_p4;
 
   always @(posedge clk) begin
-    src_p1       <= src;
-    src_p2       <= src_p1;
-    src_p3       <= src_p2;
-    src_p4       <= src_p3;
-    src_p5_q     <= src_p4;
-    pred_p1      <= pred;
-    pred_p2      <= pred_p1;
-    pred_p3      <= pred_p2;
-    pred_p4      <= pred_p3;
-    pred_p5_q    <= pred_p4;
-    mf_p1        <= mf;
-    mf_p2        <= mf_p1;
-    mf_p3        <= mf_p2;
-    ls_p1        <= ls;
-    ls_p2        <= ls_p1;
-    ls_p3        <= ls_p2;
-    ls_p4        <= ls_p3;
-    ls_p5_q      <= ls_p4;
-    round_p1     <= round;
-    round_p2     <= round_p1;
-    round_p3_q   <= round_p2;
-    round_p4     <= round_p3_q;
-    round_neg_p4 <= ROUND_ONE - {1'b0, round_p3_q};
+    src_p1     <= src;
+    src_p2     <= src_p1;
+    src_p3     <= src_p2;
+    src_p4     <= src_p3;
+    src_p5_q   <= src_p4;
+    pred_p1_q  <= replay ? stored_pred : pred;
+    pred_p2    <= pred_p1_q;
+    pred_p3    <= pred_p2;
+    pred_p4    <= pred_p3;
+    pred_p5_q  <= pred_p4;
+    mf_p1      <= mf;
+    mf_p2      <= mf_p1;
+    mf_p3      <= mf_p2;
+    ls_p1      <= ls;
+    ls_p2      <= ls_p1;
+    ls_p3      <= ls_p2;
+    ls_p4      <= ls_p3;
+    ls_p5_q    <= ls_p4;
+    round_p1   <= round;
+    round_p2   <= round_p1;
+    round_p3_q <= round_p2;
+    qdiv_p4    <= qdiv_p3;
   end
 
   // ---------------------------------------------------------------------------
   // Stage 1: residual
   // ---------------------------------------------------------------------------
+  // Both residuals are formed and the replay select comes last, because the
+  // stored prediction arrives late through the store's read mux.
   reg [N*RES_W-1:0] res_p1;
 
   generate
     for (i = 0; i < N; i = i + 1) begin : g_res
+      wire [RES_W-1:0] pixel = {1'b0, src[i*TQ_PIX_BITS+:TQ_PIX_BITS]};
+      wire [RES_W-1:0] fresh = pixel - {1'b0, pred[i*TQ_PIX_BITS+:TQ_PIX_BITS]};
+      wire [RES_W-1:0] stored = pixel - {1'b0, stored_pred[i*TQ_PIX_BITS+:TQ_PIX_BITS]};
+
       always @(posedge clk) begin
-        res_p1[i*RES_W+:RES_W] <= {1'b0, src[i*TQ_PIX_BITS+:TQ_PIX_BITS]} -
-                                  {1'b0, pred[i*TQ_PIX_BITS+:TQ_PIX_BITS]};
+        res_p1[i*RES_W+:RES_W] <= replay ? stored : fresh;
       end
     end
   endgenerate
@@ -129,9 +173,11 @@ module tq_tqr_fwd (
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Stage 3: forward column transform and magnitude
+  // Stage 3: forward column transform and ones' complement
   // ---------------------------------------------------------------------------
-  reg  [N*COL_W-1:0] mag_p3;
+  // A negative W leaves |W| - 1 here. The missing MF of the product is added
+  // back in the stage-5 sum, to keep a third carry chain out of this stage.
+  reg  [N*MAG_W-1:0] ones_p3;
   reg  [      N-1:0] neg_p3;
   reg  [   DC_W-1:0] w0_p3_q;
   wire [N*COL_W-1:0] coef;
@@ -153,12 +199,13 @@ module tq_tqr_fwd (
       assign coef[(k+12)*COL_W+:COL_W] = $unsigned(dif03 - (dif12 <<< 1));
     end
 
-    for (i = 0; i < N; i = i + 1) begin : g_mag
+    for (i = 0; i < N; i = i + 1) begin : g_ones
       wire [COL_W-1:0] w = coef[i*COL_W+:COL_W];
+      wire [MAG_W-1:0] flipped = w[MAG_W-1:0] ^ {MAG_W{w[COL_W-1]}};
 
       always @(posedge clk) begin
-        mag_p3[i*COL_W+:COL_W] <= w[COL_W-1] ? (~w + 1'b1) : w;
-        neg_p3[i]              <= w[COL_W-1];
+        ones_p3[i*MAG_W+:MAG_W] <= flipped;
+        neg_p3[i]               <= w[COL_W-1];
       end
     end
   endgenerate
@@ -168,50 +215,150 @@ module tq_tqr_fwd (
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: quantizer multiply
+  // Stage 4: quantizer multiply to carry-save form
   // ---------------------------------------------------------------------------
-  reg [N*PROD_W-1:0] prod_p4;
-  reg [       N-1:0] neg_p4;
+  // The product leaves this stage as a sum and a carry word, and its carry
+  // chain is the stage-5 adder. Two more rows join the partial products: the
+  // missing MF of a negative W, and the rounding term, R << (qbits - 8) for a
+  // positive level and (R - 256) << (qbits - 8) for a negative one. The second
+  // subtracts 2^qbits, so inverting the stage-5 sum gives -|Z| after the shift.
+  reg [N*SUM_W-1:0] sum_p4;
+  reg [N*SUM_W-1:0] carry_p4;
+  reg [N-1:0] neg_p4;
+  wire [3:0] qshift_p3 = QSHIFT_MIN + qdiv_p3;
 
   generate
     for (i = 0; i < N; i = i + 1) begin : g_qmul
+      localparam integer ROWS = MAG_W + 2;
+      localparam integer WIDTH = SUM_W;
+      wire [MAG_W-1:0] ones = ones_p3[i*MAG_W+:MAG_W];
+      wire [WIDTH-1:0] lane_mf = {{(WIDTH - TQ_MF_BITS) {1'b0}}, mf_p3[i*TQ_MF_BITS+:TQ_MF_BITS]};
+      wire [ROUND_W-1:0] offset = {{(ROUND_W - 8) {neg_p3[i]}}, round_p3_q};
+      wire [ROUND_W-1:0] term = offset << qshift_p3;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [(CSA_LEVELS+1)*ROWS*WIDTH-1:0] tree;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      // partial products
+      for (j = 0; j < MAG_W; j = j + 1) begin : g_partial
+        assign tree[j*WIDTH+:WIDTH] = ones[j] ? (lane_mf << j) : {WIDTH{1'b0}};
+      end
+
+      assign tree[MAG_W*WIDTH+:WIDTH] = neg_p3[i] ? lane_mf : {WIDTH{1'b0}};
+      assign tree[(MAG_W+1)*WIDTH+:WIDTH] = {{(WIDTH - ROUND_W) {term[ROUND_W-1]}}, term};
+
+      // carry-save tree
+      for (l = 0; l < CSA_LEVELS; l = l + 1) begin : g_csa_level
+        for (j = 0; j < ROWS; j = j + 1) begin : g_csa_row
+          localparam integer IN_ROWS = csa_rows(ROWS, l);
+          localparam integer GROUPS = IN_ROWS / 3;
+          localparam integer OUT_ROWS = csa_rows(ROWS, l + 1);
+          localparam integer BASE = l * ROWS;
+          wire [WIDTH-1:0] out_row;
+
+          if (j < 2 * GROUPS) begin : g_csa
+            wire [WIDTH-1:0] a = tree[(BASE+3*(j/2))*WIDTH+:WIDTH];
+            wire [WIDTH-1:0] b = tree[(BASE+3*(j/2)+1)*WIDTH+:WIDTH];
+            wire [WIDTH-1:0] c = tree[(BASE+3*(j/2)+2)*WIDTH+:WIDTH];
+
+            if (j % 2 == 0) begin : g_sum
+              assign out_row = a ^ b ^ c;
+            end else begin : g_carry
+              // the carry out of the top bit is dropped, as in the modular sum
+              /* verilator lint_off UNUSEDSIGNAL */
+              wire [WIDTH-1:0] major = (a & b) | (a & c) | (b & c);
+              /* verilator lint_on UNUSEDSIGNAL */
+
+              assign out_row = {major[WIDTH-2:0], 1'b0};
+            end
+          end else if (j < OUT_ROWS) begin : g_pass
+            assign out_row = tree[(BASE+3*GROUPS+j-2*GROUPS)*WIDTH+:WIDTH];
+          end else begin : g_zero
+            assign out_row = {WIDTH{1'b0}};
+          end
+
+          assign tree[(BASE+ROWS+j)*WIDTH+:WIDTH] = out_row;
+        end
+      end
+
       always @(posedge clk) begin
-        prod_p4[i*PROD_W+:PROD_W] <= {{TQ_MF_BITS{1'b0}}, mag_p3[i*COL_W+:COL_W]} *
-                                     {{COL_W{1'b0}}, mf_p3[i*TQ_MF_BITS+:TQ_MF_BITS]};
-        neg_p4[i] <= neg_p3[i];
+        sum_p4[i*SUM_W+:SUM_W]   <= tree[CSA_LEVELS*ROWS*WIDTH+:WIDTH];
+        carry_p4[i*SUM_W+:SUM_W] <= tree[(CSA_LEVELS*ROWS+1)*WIDTH+:WIDTH];
+        neg_p4[i]                <= neg_p3[i];
       end
     end
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Stage 5: rounding, shift by qbits and sign
+  // Stage 5: product sum, shift by qbits and sign
   // ---------------------------------------------------------------------------
-  // (|W| x MF + f) >> qbits is taken as ((|W| x MF) >> (qbits - 8) + R) >> 8,
-  // which is exact because f has no bits below qbits - 8. A negative level
-  // adds 256 - R to the inverted sum, which gives -|Z| without a second adder.
-  reg  [N*TQ_LEV_BITS-1:0] lev_p5_q;
-  wire [              3:0] qshift = QSHIFT_MIN + qdiv_p4;
+  reg [N*TQ_LEV_BITS-1:0] lev_p5_q;
 
   generate
     for (i = 0; i < N; i = i + 1) begin : g_qrnd
-      // The top bits of scaled are zero after the shift, the top bit of total
-      // is the wrap of a negative level and its low byte is rounded off.
+      localparam integer ADD_W = SUM_W;
+      localparam integer ADD_LEVELS = 5;
+      wire [ADD_W-1:0] add_a = sum_p4[i*SUM_W+:SUM_W];
+      wire [ADD_W-1:0] add_b = carry_p4[i*SUM_W+:SUM_W];
+
+      // The sum is built as a parallel-prefix adder because synthesis at
+      // default effort gives this carry chain a ripple adder.
+      // parallel-prefix carries
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [PROD_W-1:0] scaled = prod_p4[i*PROD_W+:PROD_W] >> qshift;
-      wire [QSUM_W-1:0] part = {1'b0, scaled[QSUM_W-2:0]};
-      wire [QSUM_W-1:0] addend = neg_p4[i] ? {{(QSUM_W - 9) {1'b0}}, round_neg_p4} :
-                                             {{(QSUM_W - 8) {1'b0}}, round_p4};
-      wire [QSUM_W-1:0] total = (neg_p4[i] ? ~part : part) + addend;
+      wire [(ADD_LEVELS+1)*ADD_W-1:0] carry_gen;
+      wire [(ADD_LEVELS+1)*ADD_W-1:0] carry_prop;
       /* verilator lint_on UNUSEDSIGNAL */
+      wire [ADD_W-1:0] add_sum;
+
+      assign carry_gen[0+:ADD_W]  = add_a & add_b;
+      assign carry_prop[0+:ADD_W] = add_a ^ add_b;
+
+      for (l = 0; l < ADD_LEVELS; l = l + 1) begin : g_prefix_level
+        for (j = 0; j < ADD_W; j = j + 1) begin : g_prefix_bit
+          localparam integer HERE = l * ADD_W + j;
+          localparam integer NEXT = HERE + ADD_W;
+
+          if (j >= (1 << l)) begin : g_merge
+            assign carry_gen[NEXT]  = carry_gen[HERE] | (carry_prop[HERE] & carry_gen[HERE-(1<<l)]);
+            assign carry_prop[NEXT] = carry_prop[HERE] & carry_prop[HERE-(1<<l)];
+          end else begin : g_keep
+            assign carry_gen[NEXT]  = carry_gen[HERE];
+            assign carry_prop[NEXT] = carry_prop[HERE];
+          end
+        end
+      end
+
+      assign add_sum = carry_prop[0+:ADD_W] ^ {carry_gen[ADD_LEVELS*ADD_W+:ADD_W-1], 1'b0};
+
+      wire [SUM_W-1:0] total = add_sum;
+      wire [SUM_W-1:0] signed_sum = total ^ {SUM_W{neg_p4[i]}};
+      // only the window of the shift is read
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [WIN_W-1:0] window = {{(WIN_W - SUM_W) {signed_sum[SUM_W-1]}}, signed_sum};
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg [TQ_LEV_BITS-1:0] level;
+
+      always @(*) begin
+        case (qdiv_p4)
+          4'd0:    level = window[15+:TQ_LEV_BITS];
+          4'd1:    level = window[16+:TQ_LEV_BITS];
+          4'd2:    level = window[17+:TQ_LEV_BITS];
+          4'd3:    level = window[18+:TQ_LEV_BITS];
+          4'd4:    level = window[19+:TQ_LEV_BITS];
+          4'd5:    level = window[20+:TQ_LEV_BITS];
+          4'd6:    level = window[21+:TQ_LEV_BITS];
+          4'd7:    level = window[22+:TQ_LEV_BITS];
+          default: level = window[23+:TQ_LEV_BITS];
+        endcase
+      end
 
       if (i == 0) begin : g_dc
         always @(posedge clk) begin
-          lev_p5_q[i*TQ_LEV_BITS+:TQ_LEV_BITS] <= zero_dc_p4 ? {TQ_LEV_BITS{1'b0}} :
-                                                   total[8+:TQ_LEV_BITS];
+          lev_p5_q[i*TQ_LEV_BITS+:TQ_LEV_BITS] <= zero_dc_p4 ? {TQ_LEV_BITS{1'b0}} : level;
         end
       end else begin : g_ac
         always @(posedge clk) begin
-          lev_p5_q[i*TQ_LEV_BITS+:TQ_LEV_BITS] <= total[8+:TQ_LEV_BITS];
+          lev_p5_q[i*TQ_LEV_BITS+:TQ_LEV_BITS] <= level;
         end
       end
     end
@@ -220,6 +367,7 @@ module tq_tqr_fwd (
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
+  assign pred_p1  = pred_p1_q;
   assign w0_p3    = w0_p3_q;
   assign mf0_p3   = mf_p3[TQ_MF_BITS-1:0];
   assign ls0_p3   = ls_p3[TQ_LS_BITS-1:0];

@@ -3,47 +3,76 @@
 // =============================================================================
 
 module tq_tqr_inv (
-    input  wire         clk,
-    input  wire [255:0] lev_p5,
-    input  wire [255:0] ls_p5,
-    input  wire [127:0] pred_p5,
-    input  wire [127:0] src_p5,
-    input  wire [  3:0] qdiv_p6,
-    input  wire         inject_p6,
-    input  wire [ 15:0] dc_p6,
-    output wire [127:0] rec_p10,
-    output wire [127:0] src_p10
+    clk,
+    lev_p5,
+    ls_p5,
+    pred_p5,
+    src_p5,
+    qdiv_p5,
+    inject_p6,
+    dc_p6,
+    rec_p10,
+    src_p10
 );
 
   `include "tq_defs.vh"
 
   localparam integer N = 16;
-  localparam integer DQP_W = 32;  // level x LS, signed
-  localparam integer EXT_W = DQP_W + 5;  // after a left shift of up to 5
+  localparam integer QDIV_W = 4;
+  localparam integer CSA_LEVELS = 6;  // 17 rows to 2
+  localparam integer RND_W = 4;
+  localparam integer DQP_W = 32;  // rounded level x LS, signed
+  localparam integer TOP_W = 21;  // P'[31:11], all equal when P' fits at qdiv 8
   localparam integer COEF_W = 16;
   localparam integer ROW_W = 18;
   localparam integer COL_W = 20;
   localparam integer SUM_W = COL_W + 1;
-  localparam signed [EXT_W-1:0] COEF_MAX = 32767;
-  localparam signed [EXT_W-1:0] COEF_MIN = -32768;
+  localparam [COEF_W-1:0] COEF_MAX = 16'h7FFF;
+  localparam [COEF_W-1:0] COEF_MIN = 16'h8000;
   localparam [5:0] RES_ROUND = 6'd32;
   localparam signed [SUM_W-7:0] PIX_MAX = 255;
 
+  input wire clk;
+  input wire [TQ_BLKLEV_W-1:0] lev_p5;
+  input wire [TQ_BLKLEV_W-1:0] ls_p5;
+  input wire [TQ_BLK_W-1:0] pred_p5;
+  input wire [TQ_BLK_W-1:0] src_p5;
+  input wire [QDIV_W-1:0] qdiv_p5;
+  input wire inject_p6;
+  input wire [TQ_LEV_BITS-1:0] dc_p6;
+  output wire [TQ_BLK_W-1:0] rec_p10;
+  output wire [TQ_BLK_W-1:0] src_p10;
+
   genvar i;
+  genvar j;
   genvar k;
+  genvar l;
+
+  // rows left after some 3:2 levels
+  function integer csa_rows;
+    input integer rows;
+    input integer levels;
+    integer level;
+    begin
+      csa_rows = rows;
+      for (level = 0; level < levels; level = level + 1) begin
+        csa_rows = 2 * (csa_rows / 3) + csa_rows % 3;
+      end
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Delay lines
   // ---------------------------------------------------------------------------
-  reg [127:0] src_p6;
-  reg [127:0] src_p7;
-  reg [127:0] src_p8;
-  reg [127:0] src_p9;
-  reg [127:0] src_p10_q;
-  reg [127:0] pred_p6;
-  reg [127:0] pred_p7;
-  reg [127:0] pred_p8;
-  reg [127:0] pred_p9;
+  reg [TQ_BLK_W-1:0] src_p6;
+  reg [TQ_BLK_W-1:0] src_p7;
+  reg [TQ_BLK_W-1:0] src_p8;
+  reg [TQ_BLK_W-1:0] src_p9;
+  reg [TQ_BLK_W-1:0] src_p10_q;
+  reg [TQ_BLK_W-1:0] pred_p6;
+  reg [TQ_BLK_W-1:0] pred_p7;
+  reg [TQ_BLK_W-1:0] pred_p8;
+  reg [TQ_BLK_W-1:0] pred_p9;
 
   always @(posedge clk) begin
     src_p6    <= src_p5;
@@ -58,79 +87,218 @@ module tq_tqr_inv (
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 6: dequantizer multiply
+  // Stage 6: dequantizer multiply to carry-save form
   // ---------------------------------------------------------------------------
-  reg [N*DQP_W-1:0] dqp_p6;
+  // The product leaves this stage as a sum and a carry word, and its carry
+  // chain is the stage-7 adder. Below QP 24 the rounding constant 2^(3 - q/6)
+  // joins the partial products, so that d = P' x 2^(q/6 - 4) at every QP,
+  // where P' is the rounded product.
+  reg [N*DQP_W-1:0] sum_p6;
+  reg [N*DQP_W-1:0] carry_p6;
+  reg [ QDIV_W-1:0] qdiv_p6;
+  reg [  RND_W-1:0] rnd;
+
+  always @(*) begin
+    case (qdiv_p5)
+      4'd0:    rnd = 4'd8;
+      4'd1:    rnd = 4'd4;
+      4'd2:    rnd = 4'd2;
+      4'd3:    rnd = 4'd1;
+      default: rnd = 4'd0;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    qdiv_p6 <= qdiv_p5;
+  end
 
   generate
     for (i = 0; i < N; i = i + 1) begin : g_dmul
-      wire [TQ_LEV_BITS-1:0] z = lev_p5[i*TQ_LEV_BITS+:TQ_LEV_BITS];
-      wire signed [DQP_W-1:0] level = $signed({{(DQP_W - TQ_LEV_BITS) {z[TQ_LEV_BITS-1]}}, z});
-      wire signed [DQP_W-1:0] scale = $signed(
-          {{(DQP_W - TQ_LS_BITS) {1'b0}}, ls_p5[i*TQ_LS_BITS+:TQ_LS_BITS]}
-      );
+      localparam integer ROWS = TQ_LS_BITS + 1;
+      localparam integer WIDTH = DQP_W;
+      wire [TQ_LEV_BITS-1:0] level = lev_p5[i*TQ_LEV_BITS+:TQ_LEV_BITS];
+      wire [WIDTH-1:0] wide_level = {{(WIDTH - TQ_LEV_BITS) {level[TQ_LEV_BITS-1]}}, level};
+      wire [TQ_LS_BITS-1:0] scale = ls_p5[i*TQ_LS_BITS+:TQ_LS_BITS];
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [(CSA_LEVELS+1)*ROWS*WIDTH-1:0] tree;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      // partial products
+      for (j = 0; j < TQ_LS_BITS; j = j + 1) begin : g_partial
+        assign tree[j*WIDTH+:WIDTH] = scale[j] ? (wide_level << j) : {WIDTH{1'b0}};
+      end
+
+      assign tree[TQ_LS_BITS*WIDTH+:WIDTH] = {{(WIDTH - RND_W) {1'b0}}, rnd};
+
+      // carry-save tree
+      for (l = 0; l < CSA_LEVELS; l = l + 1) begin : g_csa_level
+        for (j = 0; j < ROWS; j = j + 1) begin : g_csa_row
+          localparam integer IN_ROWS = csa_rows(ROWS, l);
+          localparam integer GROUPS = IN_ROWS / 3;
+          localparam integer OUT_ROWS = csa_rows(ROWS, l + 1);
+          localparam integer BASE = l * ROWS;
+          wire [WIDTH-1:0] out_row;
+
+          if (j < 2 * GROUPS) begin : g_csa
+            wire [WIDTH-1:0] a = tree[(BASE+3*(j/2))*WIDTH+:WIDTH];
+            wire [WIDTH-1:0] b = tree[(BASE+3*(j/2)+1)*WIDTH+:WIDTH];
+            wire [WIDTH-1:0] c = tree[(BASE+3*(j/2)+2)*WIDTH+:WIDTH];
+
+            if (j % 2 == 0) begin : g_sum
+              assign out_row = a ^ b ^ c;
+            end else begin : g_carry
+              // the carry out of the top bit is dropped, as in the modular sum
+              /* verilator lint_off UNUSEDSIGNAL */
+              wire [WIDTH-1:0] major = (a & b) | (a & c) | (b & c);
+              /* verilator lint_on UNUSEDSIGNAL */
+
+              assign out_row = {major[WIDTH-2:0], 1'b0};
+            end
+          end else if (j < OUT_ROWS) begin : g_pass
+            assign out_row = tree[(BASE+3*GROUPS+j-2*GROUPS)*WIDTH+:WIDTH];
+          end else begin : g_zero
+            assign out_row = {WIDTH{1'b0}};
+          end
+
+          assign tree[(BASE+ROWS+j)*WIDTH+:WIDTH] = out_row;
+        end
+      end
 
       always @(posedge clk) begin
-        dqp_p6[i*DQP_W+:DQP_W] <= $unsigned(level * scale);
+        sum_p6[i*DQP_W+:DQP_W]   <= tree[CSA_LEVELS*ROWS*WIDTH+:WIDTH];
+        carry_p6[i*DQP_W+:DQP_W] <= tree[(CSA_LEVELS*ROWS+1)*WIDTH+:WIDTH];
       end
     end
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Stage 7: scale, round, clip and DC injection
+  // Stage 7: product sum and scale
   // ---------------------------------------------------------------------------
-  // d = (P + 2^(3 - q/6)) >> (4 - q/6) below QP 24 and P << (q/6 - 4) above
-  // are both ((P x 2^(q/6 - 3)) + (q/6 < 4)) >> 1, with one shifter.
-  reg [N*COEF_W-1:0] coef_p7;
+  // Only 16 bits of P' are shifted, and a P' that does not fit is caught from
+  // its leading bits. The clip waits for stage 8.
+  reg [N*COEF_W-1:0] scaled_p7;
+  reg [N-1:0] fits_p7;
+  reg [N-1:0] sign_p7;
 
   generate
     for (i = 0; i < N; i = i + 1) begin : g_dscale
-      wire signed [DQP_W-1:0] prod = $signed(dqp_p6[i*DQP_W+:DQP_W]);
-      wire signed [EXT_W-1:0] ext = $signed({{(EXT_W - DQP_W) {prod[DQP_W-1]}}, prod});
-      reg signed [EXT_W-1:0] scaled;
-      wire signed [EXT_W-1:0] bumped = scaled + $signed({{(EXT_W - 1) {1'b0}}, qdiv_p6 < 4'd4});
-      wire signed [EXT_W-1:0] rounded = bumped >>> 1;
-      wire        [COEF_W-1:0] clipped = (rounded > COEF_MAX) ? COEF_MAX[COEF_W-1:0] :
-                                         (rounded < COEF_MIN) ? COEF_MIN[COEF_W-1:0] :
-                                         rounded[COEF_W-1:0];
+      localparam integer ADD_W = DQP_W;
+      localparam integer ADD_LEVELS = 5;
+      wire [ADD_W-1:0] add_a = sum_p6[i*DQP_W+:DQP_W];
+      wire [ADD_W-1:0] add_b = carry_p6[i*DQP_W+:DQP_W];
+
+      // The sum is built as a parallel-prefix adder because synthesis at
+      // default effort gives this carry chain a ripple adder.
+      // parallel-prefix carries
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [(ADD_LEVELS+1)*ADD_W-1:0] carry_gen;
+      wire [(ADD_LEVELS+1)*ADD_W-1:0] carry_prop;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [ADD_W-1:0] add_sum;
+
+      assign carry_gen[0+:ADD_W]  = add_a & add_b;
+      assign carry_prop[0+:ADD_W] = add_a ^ add_b;
+
+      for (l = 0; l < ADD_LEVELS; l = l + 1) begin : g_prefix_level
+        for (j = 0; j < ADD_W; j = j + 1) begin : g_prefix_bit
+          localparam integer HERE = l * ADD_W + j;
+          localparam integer NEXT = HERE + ADD_W;
+
+          if (j >= (1 << l)) begin : g_merge
+            assign carry_gen[NEXT]  = carry_gen[HERE] | (carry_prop[HERE] & carry_gen[HERE-(1<<l)]);
+            assign carry_prop[NEXT] = carry_prop[HERE] & carry_prop[HERE-(1<<l)];
+          end else begin : g_keep
+            assign carry_gen[NEXT]  = carry_gen[HERE];
+            assign carry_prop[NEXT] = carry_prop[HERE];
+          end
+        end
+      end
+
+      assign add_sum = carry_prop[0+:ADD_W] ^ {carry_gen[ADD_LEVELS*ADD_W+:ADD_W-1], 1'b0};
+
+      wire [DQP_W-1:0] prod = add_sum;
+      wire [TOP_W-1:0] top = prod[DQP_W-1:DQP_W-TOP_W];
+      reg fits;
+      reg [COEF_W-1:0] scaled;
 
       always @(*) begin
         case (qdiv_p6)
-          4'd0:    scaled = ext >>> 3;
-          4'd1:    scaled = ext >>> 2;
-          4'd2:    scaled = ext >>> 1;
-          4'd3:    scaled = ext;
-          4'd4:    scaled = ext <<< 1;
-          4'd5:    scaled = ext <<< 2;
-          4'd6:    scaled = ext <<< 3;
-          4'd7:    scaled = ext <<< 4;
-          default: scaled = ext <<< 5;
+          4'd0: begin
+            fits   = (~|top[TOP_W-1:8]) | (&top[TOP_W-1:8]);
+            scaled = prod[19:4];
+          end
+          4'd1: begin
+            fits   = (~|top[TOP_W-1:7]) | (&top[TOP_W-1:7]);
+            scaled = prod[18:3];
+          end
+          4'd2: begin
+            fits   = (~|top[TOP_W-1:6]) | (&top[TOP_W-1:6]);
+            scaled = prod[17:2];
+          end
+          4'd3: begin
+            fits   = (~|top[TOP_W-1:5]) | (&top[TOP_W-1:5]);
+            scaled = prod[16:1];
+          end
+          4'd4: begin
+            fits   = (~|top[TOP_W-1:4]) | (&top[TOP_W-1:4]);
+            scaled = prod[15:0];
+          end
+          4'd5: begin
+            fits   = (~|top[TOP_W-1:3]) | (&top[TOP_W-1:3]);
+            scaled = {prod[14:0], 1'b0};
+          end
+          4'd6: begin
+            fits   = (~|top[TOP_W-1:2]) | (&top[TOP_W-1:2]);
+            scaled = {prod[13:0], 2'b0};
+          end
+          4'd7: begin
+            fits   = (~|top[TOP_W-1:1]) | (&top[TOP_W-1:1]);
+            scaled = {prod[12:0], 3'b0};
+          end
+          default: begin
+            fits   = (~|top) | (&top);
+            scaled = {prod[11:0], 4'b0};
+          end
         endcase
       end
 
+      // the injected DC takes the place of lane 0 as a value that fits
       if (i == 0) begin : g_dc
         always @(posedge clk) begin
-          coef_p7[i*COEF_W+:COEF_W] <= inject_p6 ? dc_p6 : clipped;
+          scaled_p7[i*COEF_W+:COEF_W] <= inject_p6 ? dc_p6 : scaled;
+          fits_p7[i]                  <= fits || inject_p6;
+          sign_p7[i]                  <= prod[DQP_W-1];
         end
       end else begin : g_ac
         always @(posedge clk) begin
-          coef_p7[i*COEF_W+:COEF_W] <= clipped;
+          scaled_p7[i*COEF_W+:COEF_W] <= scaled;
+          fits_p7[i]                  <= fits;
+          sign_p7[i]                  <= prod[DQP_W-1];
         end
       end
     end
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Stage 8: inverse row transform
+  // Stage 8: clip and inverse row transform
   // ---------------------------------------------------------------------------
+  wire [N*COEF_W-1:0] coef;
+
+  generate
+    for (i = 0; i < N; i = i + 1) begin : g_clip
+      assign coef[i*COEF_W+:COEF_W] = fits_p7[i] ? scaled_p7[i*COEF_W+:COEF_W] :
+                                      sign_p7[i] ? COEF_MIN : COEF_MAX;
+    end
+  endgenerate
+
   reg [N*ROW_W-1:0] row_p8;
 
   generate
     for (k = 0; k < 4; k = k + 1) begin : g_row
-      wire signed [COEF_W-1:0] d0 = $signed(coef_p7[(4*k+0)*COEF_W+:COEF_W]);
-      wire signed [COEF_W-1:0] d1 = $signed(coef_p7[(4*k+1)*COEF_W+:COEF_W]);
-      wire signed [COEF_W-1:0] d2 = $signed(coef_p7[(4*k+2)*COEF_W+:COEF_W]);
-      wire signed [COEF_W-1:0] d3 = $signed(coef_p7[(4*k+3)*COEF_W+:COEF_W]);
+      wire signed [COEF_W-1:0] d0 = $signed(coef[(4*k+0)*COEF_W+:COEF_W]);
+      wire signed [COEF_W-1:0] d1 = $signed(coef[(4*k+1)*COEF_W+:COEF_W]);
+      wire signed [COEF_W-1:0] d2 = $signed(coef[(4*k+2)*COEF_W+:COEF_W]);
+      wire signed [COEF_W-1:0] d3 = $signed(coef[(4*k+3)*COEF_W+:COEF_W]);
       wire signed [ ROW_W-1:0] x0 = $signed({{2{d0[COEF_W-1]}}, d0});
       wire signed [ ROW_W-1:0] x1 = $signed({{2{d1[COEF_W-1]}}, d1});
       wire signed [ ROW_W-1:0] x2 = $signed({{2{d2[COEF_W-1]}}, d2});
@@ -182,7 +350,7 @@ module tq_tqr_inv (
   // Stage 10: residual rounding, prediction and clip
   // ---------------------------------------------------------------------------
   // (h + 32) >> 6 + pred is formed as (h + 64 pred + 32) >> 6 in one adder.
-  reg [127:0] rec_p10_q;
+  reg [TQ_BLK_W-1:0] rec_p10_q;
 
   generate
     for (i = 0; i < N; i = i + 1) begin : g_rec

@@ -3,33 +3,31 @@
 // =============================================================================
 
 module tq_tqr_store (
-    input  wire         clk,
-    input  wire         rst_n,
-    // prediction store
-    input  wire         pw_en,
-    input  wire         pw_slot,
-    input  wire [  3:0] pw_blk,
-    input  wire [127:0] pw_pred,
-    input  wire         pr_slot,
-    input  wire [  3:0] pr_blk,
-    output wire [127:0] pr_pred,
-    // DC collectors
-    input  wire         col_en,
-    input  wire         col_chroma,
-    input  wire         col_slot,
-    input  wire [  3:0] col_blk,
-    input  wire [ 12:0] col_w0,
-    output wire         col_full,
-    output wire [207:0] col_lanes,
-    // dequantized DC results
-    input  wire         dw_en,
-    input  wire         dw_chroma,
-    input  wire         dw_slot,
-    input  wire         dw_comp,
-    input  wire [255:0] dw_val,
-    input  wire         dr_slot,
-    input  wire [  3:0] dr_blk,
-    output wire [ 15:0] dr_val
+    clk,
+    rst_n,
+    pred_wr_en,
+    pred_wr_slot,
+    pred_wr_blk,
+    pred_wr_data,
+    pred_rd_slot,
+    pred_rd_blk,
+    pred_rd_data,
+    col_next_slot,
+    col_en,
+    col_chroma,
+    col_slot,
+    col_blk,
+    col_w0,
+    col_full,
+    col_lanes,
+    dc_wr_en,
+    dc_wr_chroma,
+    dc_wr_slot,
+    dc_wr_comp,
+    dc_wr_data,
+    dc_rd_slot,
+    dc_rd_blk,
+    dc_rd_data
 );
 
   `include "tq_defs.vh"
@@ -42,6 +40,38 @@ module tq_tqr_store (
   localparam [N-1:0] GROUP_CB = 16'h000F;
   localparam [N-1:0] GROUP_CR = 16'h00F0;
 
+  input wire clk;
+  input wire rst_n;
+
+  // prediction store
+  input wire pred_wr_en;
+  input wire pred_wr_slot;
+  input wire [3:0] pred_wr_blk;
+  input wire [TQ_BLK_W-1:0] pred_wr_data;
+  input wire pred_rd_slot;
+  input wire [3:0] pred_rd_blk;
+  output wire [TQ_BLK_W-1:0] pred_rd_data;
+
+  // DC collectors
+  input wire col_next_slot;
+  input wire col_en;
+  input wire col_chroma;
+  input wire col_slot;
+  input wire [3:0] col_blk;
+  input wire [DC_W-1:0] col_w0;
+  output wire col_full;
+  output wire [N*DC_W-1:0] col_lanes;
+
+  // dequantized DC results
+  input wire dc_wr_en;
+  input wire dc_wr_chroma;
+  input wire dc_wr_slot;
+  input wire dc_wr_comp;
+  input wire [TQ_BLKLEV_W-1:0] dc_wr_data;
+  input wire dc_rd_slot;
+  input wire [3:0] dc_rd_blk;
+  output wire [TQ_LEV_BITS-1:0] dc_rd_data;
+
   integer e;
   genvar i;
 
@@ -51,12 +81,12 @@ module tq_tqr_store (
   reg [TQ_BLK_W-1:0] pred_mem[0:ENTRIES-1];
 
   always @(posedge clk) begin
-    if (pw_en) begin
-      pred_mem[{pw_slot, pw_blk}] <= pw_pred;
+    if (pred_wr_en) begin
+      pred_mem[{pred_wr_slot, pred_wr_blk}] <= pred_wr_data;
     end
   end
 
-  assign pr_pred = pred_mem[{pr_slot, pr_blk}];
+  assign pred_rd_data = pred_mem[{pred_rd_slot, pred_rd_blk}];
 
   // ---------------------------------------------------------------------------
   // Collector fill masks
@@ -96,12 +126,21 @@ module tq_tqr_store (
     end
   end
 
-  // the completing block bypasses its own write
+  // The lanes of the next block's slot are read a cycle early, which keeps
+  // the slot select off the DC path. A write in that cycle is bypassed into
+  // the copy, and the completing block bypasses its own write.
+  reg [N*DC_W-1:0] lanes_p3;
+
   generate
     for (i = 0; i < N; i = i + 1) begin : g_lane
       localparam [3:0] LANE = i;
+      wire write_hit = col_en && (col_slot == col_next_slot) && (col_blk == LANE);
 
-      assign col_lanes[i*DC_W+:DC_W] = (col_blk == LANE) ? col_w0 : col_mem[{col_slot, LANE}];
+      always @(posedge clk) begin
+        lanes_p3[i*DC_W+:DC_W] <= write_hit ? col_w0 : col_mem[{col_next_slot, LANE}];
+      end
+
+      assign col_lanes[i*DC_W+:DC_W] = (col_blk == LANE) ? col_w0 : lanes_p3[i*DC_W+:DC_W];
     end
   endgenerate
 
@@ -111,17 +150,17 @@ module tq_tqr_store (
   reg [TQ_LEV_BITS-1:0] dc_mem[0:ENTRIES-1];
 
   always @(posedge clk) begin
-    if (dw_en) begin
+    if (dc_wr_en) begin
       for (e = 0; e < N; e = e + 1) begin
-        if (!dw_chroma) begin
-          dc_mem[{dw_slot, e[3:0]}] <= dw_val[e*TQ_LEV_BITS+:TQ_LEV_BITS];
-        end else if (e[2] == dw_comp && e < CHROMA_ENTRIES) begin
-          dc_mem[{dw_slot, e[3:0]}] <= dw_val[(e%4)*TQ_LEV_BITS+:TQ_LEV_BITS];
+        if (!dc_wr_chroma) begin
+          dc_mem[{dc_wr_slot, e[3:0]}] <= dc_wr_data[e*TQ_LEV_BITS+:TQ_LEV_BITS];
+        end else if (e[2] == dc_wr_comp && e < CHROMA_ENTRIES) begin
+          dc_mem[{dc_wr_slot, e[3:0]}] <= dc_wr_data[(e%4)*TQ_LEV_BITS+:TQ_LEV_BITS];
         end
       end
     end
   end
 
-  assign dr_val = dc_mem[{dr_slot, dr_blk}];
+  assign dc_rd_data = dc_mem[{dc_rd_slot, dc_rd_blk}];
 
 endmodule
