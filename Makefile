@@ -45,3 +45,7 @@ clean:
 
 # Synthesis and mutant runs
 include tools/flow.mk
+
+# Coverage and formal proofs
+include dv/coverage/coverage.mk
+include dv/formal/formal.mk

@@ -15,4 +15,5 @@ dv/sva/tq_pool_chk.sv
 dv/sva/tq_out_chk.sv
 dv/sva/tq_top_chk.sv
 dv/sva/tq_abort_chk.sv
+dv/sva/tq_formal_chk.sv
 dv/tb/tb_top.sv
