@@ -28,6 +28,7 @@ module tq_cost_chk (
     input logic         cost_mb_abort,
     input logic         pre_s2_abort,
     input logic         mb_abort,
+    input logic         drop_now,
     input logic         out_h_ready,
     input logic [  1:0] cost_h_qid,
     input logic [127:0] cost_h_hdr,
@@ -349,6 +350,12 @@ module tq_cost_chk (
       {cost_h_qid, cost_h_hdr, cost_h_modes, cost_h_nz, cost_h_mv, cost_h_mvd, cost_h_i16,
        cost_h_lbuf, cost_h_cbuf}
   )) || cost_s2_drop);
+
+  // A withdrawn handoff must never be taken in the same cycle, or stage 3 would send and
+  // free the buffers of an MB that stage 2 also drops
+  a_drop_not_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(cost_h_valid && out_h_ready && drop_now));
 
   a_abort_sticky :
   assert property (@(posedge clk) disable iff (!rst_n)

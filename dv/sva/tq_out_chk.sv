@@ -26,7 +26,12 @@ module tq_out_chk (
     input logic         mk_item,
     input logic         mk_pop,
     input logic [  5:0] mk_count,
-    input logic         s3_drop
+    input logic         s3_drop,
+    input logic [  1:0] rec_skid_count,
+    input logic [  1:0] pix_skid_count,
+    input logic         rec_push,
+    input logic         pix_push,
+    input logic         rec_valid_p1
 );
 
   localparam int REC_BEATS = 56;
@@ -55,8 +60,11 @@ module tq_out_chk (
   ))
   else $error("pixel beat changed or dropped while stalled");
 
+  // A random power-up image is only cleared once the first edge sees the reset, so the check
+  // starts on the second cycle of a reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !m_rec_tvalid && !m_pix_tvalid && !out_dq_retire)
+  assert property (@(posedge clk)
+      !rst_n ##1 !rst_n |-> !m_rec_tvalid && !m_pix_tvalid && !out_dq_retire)
   else $error("output active in reset");
 
   // ---------------------------------------------------------------------------
@@ -191,6 +199,40 @@ module tq_out_chk (
       s3_drop |-> held && !rec_done && !pix_done && rec_count == 0 && pix_count == 0 &&
       !m_rec_tvalid && !m_pix_tvalid)
   else $error("stage-3 MB dropped after one of its packets started");
+
+  // ---------------------------------------------------------------------------
+  // Skid buffers
+  // ---------------------------------------------------------------------------
+  a_rec_skid_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_skid_count <= 2 && !(rec_push && rec_skid_count == 2))
+  else $error("record skid buffer overflow");
+
+  a_pix_skid_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pix_skid_count <= 2 && !(pix_push && pix_skid_count == 2))
+  else $error("pixel skid buffer overflow");
+
+  a_rec_stage_empty_at_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take |-> !rec_valid_p1 && rec_skid_count == 0 && pix_skid_count == 0)
+  else $error("handoff taken while beats of the previous packet are queued");
+
+  // one beat a cycle once the packet is under way and the sink is ready
+  a_rec_rate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rec_tvalid && m_rec_tready && !m_rec_tlast ##1 m_rec_tready |-> m_rec_tvalid)
+  else $error("record bubble with the sink ready");
+
+  a_pix_rate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_pix_tvalid && m_pix_tready && !m_pix_tlast ##1 m_pix_tready |-> m_pix_tvalid)
+  else $error("pixel bubble with the sink ready");
+
+  c_rec_skid_full :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_skid_count == 2);
+  c_pix_skid_full :
+  cover property (@(posedge clk) disable iff (!rst_n) pix_skid_count == 2);
 
   c_s3_drop :
   cover property (@(posedge clk) disable iff (!rst_n) s3_drop);

@@ -70,7 +70,8 @@ module tq_pool_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       ((cost_lfree | inter_lfree | out_lfree) & lfree_q) == 8'd0);
   a_cfree_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) ((inter_cfree | out_cfree) & cfree_q) == 8'd0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((inter_cfree | out_cfree) & cfree_q) == 8'd0);
   a_lfree_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       ((cost_lfree & inter_lfree) | (cost_lfree & out_lfree) | (inter_lfree & out_lfree)) == 8'd0);

@@ -12,8 +12,8 @@ module tq_cost (
     input  wire [   2:0] pre_s2_ncand,
     input  wire [   6:0] pre_s2_flags,
     input  wire          pre_s2_abort,
-    output reg           cost_s2_release,
-    output reg           cost_s2_drop,
+    output wire          cost_s2_release,
+    output wire          cost_s2_drop,
     output wire [   3:0] cost_src_blk,
     input  wire [ 127:0] pre_src_l,
     // working set
@@ -43,7 +43,7 @@ module tq_cost (
     input  wire [  19:0] nbr_left_nz,
     input  wire          nbr_wb_busy,
     // write-back
-    output reg           cost_wb_valid,
+    output wire          cost_wb_valid,
     output wire [ 127:0] cost_wb_bottom_y,
     output wire [ 127:0] cost_wb_right_y,
     output wire [  63:0] cost_wb_bottom_cb,
@@ -57,7 +57,7 @@ module tq_cost (
     output wire [ 447:0] cost_wb_mv,
     output wire [   1:0] cost_wb_kind,
     // predictor
-    output reg           cost_mb_start,
+    output wire          cost_mb_start,
     input  wire          ipred_ready,
     output wire          cost_ipl_valid,
     output wire          cost_ipl_i16,
@@ -85,10 +85,10 @@ module tq_cost (
     input  wire [   5:0] inter_p_cbp,
     input  wire [ 111:0] inter_p_mv,
     input  wire [ 119:0] inter_p_mvd,
-    output reg           cost_mb_pick,
+    output wire          cost_mb_pick,
     output wire          cost_mb_intra,
     output wire          cost_mb_abort,
-    output reg           cost_mb_drop,
+    output wire          cost_mb_drop,
     // pool
     input  wire          pool_la_valid,
     input  wire [   2:0] pool_la_id,
@@ -114,7 +114,7 @@ module tq_cost (
     input  wire [  63:0] pool_wb_right_cb,
     input  wire [  63:0] pool_wb_right_cr,
     // handoff
-    output reg           cost_h_valid,
+    output wire          cost_h_valid,
     input  wire          out_h_ready,
     output wire [   1:0] cost_h_qid,
     output wire [ 127:0] cost_h_hdr,
@@ -126,49 +126,24 @@ module tq_cost (
     output wire [   2:0] cost_h_lbuf,
     output wire [   2:0] cost_h_cbuf,
     // performance
-    output reg           cost_perf_done,
-    output reg  [  15:0] cost_perf_cycles
+    output wire          cost_perf_done,
+    output wire [  15:0] cost_perf_cycles
 );
 
   `include "tq_defs.vh"
+  `include "tq_stage2.vh"
 
   // ===========================================================================
   // Constants
   // ===========================================================================
-  localparam integer I16_MODES = 4;
-  localparam integer TAG_W = 16;
   localparam integer NZ_W = TQ_NZ_BITS;
   localparam integer RATE_W = TQ_RATE_BITS;
   localparam integer COST_W = TQ_COST_BITS;
   localparam integer SSD_W = TQ_SSD_BITS;
-  localparam integer LR_FULL_W = TQ_LAMBDA_BITS + TQ_RATE_BITS;
-  localparam integer MBI16_LSB = 24;
-  localparam integer MBI4_LSB = 16;
-
-  // Tag carried through the TQR, rate and SSD units, from bit 0: mode (4),
-  // block (4), I16, slot, last mode of an I4 block, luma DC block
-  localparam integer TAG_BLK_LSB = 4;
-  localparam integer TAG_I16 = 8;
-  localparam integer TAG_SLOT = 9;
 
   // TQR job encodings
   localparam [1:0] DCMODE_NONE = 2'd0;
   localparam [1:0] DCMODE_LUMA = 2'd1;
-
-  // MB states
-  localparam [3:0] ST_IDLE = 4'd0;
-  localparam [3:0] ST_START = 4'd1;
-  localparam [3:0] ST_READY = 4'd2;
-  localparam [3:0] ST_LUMA = 4'd3;
-  localparam [3:0] ST_WAIT = 4'd4;
-  localparam [3:0] ST_ADD = 4'd5;
-  localparam [3:0] ST_INTRA = 4'd6;
-  localparam [3:0] ST_CHOOSE = 4'd7;
-  localparam [3:0] ST_PICK = 4'd8;
-  localparam [3:0] ST_WB = 4'd9;
-  localparam [3:0] ST_HAND = 4'd10;
-  localparam [3:0] ST_RELEASE = 4'd11;
-  localparam [3:0] ST_GAP = 4'd12;
 
   // ===========================================================================
   // Functions
@@ -192,255 +167,155 @@ module tq_cost (
   // ===========================================================================
   // MB control
   // ===========================================================================
-  reg [3:0] mb_state;
-  reg luma_go;
   wire i16_done;
   wire i4_done;
-  reg inter_seen;
-  reg mb_abort;
+  wire luma_go;
+  wire abort_now;
+  wire mb_setup;
+  wire st_add;
+  wire st_intra;
+  wire st_choose;
+  wire st_pick;
+  wire [7:0] i16_list;
+  wire [2:0] i16_count;
+  wire [COST_W-1:0] lr_mb_i4;
+  wire [RATE_W-1:0] mb_i16_bits;
 
-  // An aborted MB starts no further I16 mode, I4 block or inter candidate, lets the jobs in
-  // flight finish, is decided as usual to free the losing buffers, and then returns its
-  // winners instead of writing back and handing off.
-  wire abort_now = mb_abort || pre_s2_abort;
-  wire drop_now = abort_now && (mb_state == ST_PICK || mb_state == ST_WB || mb_state == ST_HAND);
+  // State and abort views for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3:0] mb_state;
+  wire mb_abort;
+  wire drop_now;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tq_cost_ctrl u_ctrl (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pre_s2_valid    (pre_s2_valid),
+      .pre_s2_abort    (pre_s2_abort),
+      .nbr_wb_busy     (nbr_wb_busy),
+      .ipred_ready     (ipred_ready),
+      .i16_done        (i16_done),
+      .i4_done         (i4_done),
+      .inter_done      (inter_done),
+      .out_h_ready     (out_h_ready),
+      .nbr_avail       (nbr_avail),
+      .ws_lambda       (ws_lambda),
+      .ws_modebits0    (ws_modebits0),
+      .mb_state        (mb_state),
+      .mb_setup        (mb_setup),
+      .st_add          (st_add),
+      .st_intra        (st_intra),
+      .st_choose       (st_choose),
+      .st_pick         (st_pick),
+      .luma_go         (luma_go),
+      .mb_abort        (mb_abort),
+      .abort_now       (abort_now),
+      .drop_now        (drop_now),
+      .cost_mb_start   (cost_mb_start),
+      .cost_mb_pick    (cost_mb_pick),
+      .cost_mb_drop    (cost_mb_drop),
+      .cost_wb_valid   (cost_wb_valid),
+      .cost_h_valid    (cost_h_valid),
+      .cost_s2_release (cost_s2_release),
+      .cost_s2_drop    (cost_s2_drop),
+      .cost_perf_done  (cost_perf_done),
+      .cost_perf_cycles(cost_perf_cycles),
+      .i16_list        (i16_list),
+      .i16_count       (i16_count),
+      .lr_mb_i4        (lr_mb_i4),
+      .mb_i16_bits     (mb_i16_bits)
+  );
+
   assign cost_mb_abort = abort_now;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mb_state        <= ST_IDLE;
-      cost_mb_start   <= 1'b0;
-      luma_go         <= 1'b0;
-      cost_s2_release <= 1'b0;
-      cost_s2_drop    <= 1'b0;
-      cost_mb_drop    <= 1'b0;
-      mb_abort        <= 1'b0;
-      cost_wb_valid   <= 1'b0;
-      cost_h_valid    <= 1'b0;
-      cost_mb_pick    <= 1'b0;
-      cost_perf_done  <= 1'b0;
-      inter_seen      <= 1'b0;
-    end else begin
-      cost_mb_start   <= 1'b0;
-      luma_go         <= 1'b0;
-      cost_s2_release <= 1'b0;
-      cost_s2_drop    <= 1'b0;
-      cost_mb_drop    <= 1'b0;
-      cost_wb_valid   <= 1'b0;
-      cost_mb_pick    <= 1'b0;
-      cost_perf_done  <= 1'b0;
-      if (mb_state != ST_IDLE && mb_state != ST_START && inter_done) begin
-        inter_seen <= 1'b1;
-      end
-      if (mb_state != ST_IDLE && pre_s2_abort) begin
-        mb_abort <= 1'b1;
-      end
-      case (mb_state)
-        ST_IDLE: begin
-          // an MB aborted before it started leaves without touching the units
-          if (pre_s2_valid && pre_s2_abort) begin
-            cost_s2_release <= 1'b1;
-            cost_s2_drop    <= 1'b1;
-            mb_state        <= ST_RELEASE;
-          end else if (pre_s2_valid && !nbr_wb_busy) begin
-            cost_mb_start <= 1'b1;
-            inter_seen    <= 1'b0;
-            mb_abort      <= 1'b0;
-            mb_state      <= ST_START;
-          end
-        end
-        ST_START:   mb_state <= ST_READY;
-        ST_READY: begin
-          if (ipred_ready) begin
-            luma_go  <= 1'b1;
-            mb_state <= ST_LUMA;
-          end
-        end
-        ST_LUMA: begin
-          if (i16_done && i4_done) mb_state <= ST_WAIT;
-        end
-        ST_WAIT: begin
-          if (inter_seen || inter_done) mb_state <= ST_ADD;
-        end
-        ST_ADD:     mb_state <= ST_INTRA;
-        ST_INTRA:   mb_state <= ST_CHOOSE;
-        ST_CHOOSE: begin
-          cost_mb_pick   <= 1'b1;
-          cost_perf_done <= !abort_now;
-          mb_state       <= ST_PICK;
-        end
-        ST_PICK: begin
-          if (drop_now) begin
-            cost_mb_drop    <= 1'b1;
-            cost_s2_release <= 1'b1;
-            cost_s2_drop    <= 1'b1;
-            mb_state        <= ST_RELEASE;
-          end else begin
-            cost_wb_valid <= 1'b1;
-            mb_state      <= ST_WB;
-          end
-        end
-        // An abort after the write-back leaves the written context behind. No MB of the
-        // picture reads it, and the next picture starts in row 0.
-        ST_WB: begin
-          if (drop_now) begin
-            cost_mb_drop    <= 1'b1;
-            cost_s2_release <= 1'b1;
-            cost_s2_drop    <= 1'b1;
-            mb_state        <= ST_RELEASE;
-          end else begin
-            cost_h_valid <= 1'b1;
-            mb_state     <= ST_HAND;
-          end
-        end
-        ST_HAND: begin
-          if (drop_now) begin
-            cost_h_valid    <= 1'b0;
-            cost_mb_drop    <= 1'b1;
-            cost_s2_release <= 1'b1;
-            cost_s2_drop    <= 1'b1;
-            mb_state        <= ST_RELEASE;
-          end else if (out_h_ready) begin
-            cost_h_valid    <= 1'b0;
-            cost_s2_release <= 1'b1;
-            mb_state        <= ST_RELEASE;
-          end
-        end
-        // The slot ring sees the release at this edge, so pre_s2_valid is
-        // looked at again only one cycle later.
-        ST_RELEASE: mb_state <= ST_GAP;
-        default:    mb_state <= ST_IDLE;
-      endcase
-    end
-  end
-
-  // Stage-2 cycle count
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cost_perf_cycles <= 16'd0;
-    end else if (cost_mb_start) begin
-      cost_perf_cycles <= 16'd1;
-    end else if (mb_state != ST_IDLE && mb_state != ST_PICK && mb_state != ST_WB &&
-                 mb_state != ST_HAND && mb_state != ST_RELEASE && mb_state != ST_GAP &&
-                 cost_perf_cycles != 16'hFFFF) begin
-      cost_perf_cycles <= cost_perf_cycles + 16'd1;
-    end
-  end
 
   // ===========================================================================
   // Per-MB setup
   // ===========================================================================
-  wire                    avail_a = nbr_avail[TQ_AV_LEFT];
-  wire                    avail_b = nbr_avail[TQ_AV_TOP];
-  wire                    avail_d = nbr_avail[TQ_AV_TOPLEFT];
-
-  reg     [          7:0] i16_list;
-  reg     [          2:0] i16_count;
-  wire    [          1:0] dc_ctx;
-  reg     [   COST_W-1:0] lr_mb_i4;
-  wire                    mb_setup = (mb_state == ST_START);
-  reg     [   RATE_W-1:0] mb_i16_bits;
-
-  wire    [          3:0] i16_avail = {avail_a && avail_b && avail_d, 1'b1, avail_a, avail_b};
-  wire    [LR_FULL_W-1:0] lr_mb_full = ws_lambda * {8'd0, ws_modebits0[MBI4_LSB+:8]};
-
-  reg     [          7:0] list_next;
-  reg     [          2:0] list_fill;
-  integer                 m;
-
-  // Available I16 modes, packed in ascending order
-  always @(*) begin
-    list_next = {4{TQ_I16_DC}};
-    list_fill = 3'd0;
-    for (m = 0; m < I16_MODES; m = m + 1) begin
-      if (i16_avail[m]) begin
-        list_next[2*list_fill[1:0]+:2] = m[1:0];
-        list_fill = list_fill + 3'd1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (mb_state == ST_START) begin
-      i16_list <= list_next;
-      i16_count <= list_fill;
-      lr_mb_i4 <= {
-        {(COST_W - LR_FULL_W + TQ_LR_SHIFT) {1'b0}}, lr_mb_full[LR_FULL_W-1:TQ_LR_SHIFT]
-      };
-      mb_i16_bits <= {8'd0, ws_modebits0[MBI16_LSB+:8]};
-    end
-  end
+  wire       avail_a = nbr_avail[TQ_AV_LEFT];
+  wire       avail_b = nbr_avail[TQ_AV_TOP];
+  wire       avail_d = nbr_avail[TQ_AV_TOPLEFT];
+  wire [1:0] dc_ctx;
 
   // ===========================================================================
   // Issue stage (predictor request) and TQR input stage
   // ===========================================================================
-  reg       iss_valid;
-  reg       iss_i16;
-  reg       iss_pass2;
-  reg       iss_slot;
-  reg       iss_last;
-  reg [3:0] iss_mode;
-  reg [3:0] iss_raster;
+  reg        issue_valid_p1;
+  reg        issue_i16_p1;
+  reg        issue_pass2_p1;
+  reg        issue_slot_p1;
+  reg        issue_last_p1;
+  reg  [3:0] issue_mode_p1;
+  reg  [3:0] issue_raster_p1;
 
-  reg       tq_valid;
-  reg       tq_i16;
-  reg       tq_pass2;
-  reg       tq_slot;
-  reg       tq_last;
-  reg [3:0] tq_mode;
-  reg [3:0] tq_raster;
+  reg        issue_valid_p2;
+  reg        issue_i16_p2;
+  reg        issue_pass2_p2;
+  reg        issue_slot_p2;
+  reg        issue_last_p2;
+  reg  [3:0] issue_mode_p2;
+  reg  [3:0] issue_raster_p2;
 
-  assign cost_ipl_valid = iss_valid && !iss_pass2;
-  assign cost_ipl_i16   = iss_i16;
-  assign cost_ipl_mode  = iss_mode;
-  assign cost_ipl_blk   = raster_blk(iss_raster);
-  assign cost_src_blk   = tq_raster;
+  assign cost_ipl_valid = issue_valid_p1 && !issue_pass2_p1;
+  assign cost_ipl_i16   = issue_i16_p1;
+  assign cost_ipl_mode  = issue_mode_p1;
+  assign cost_ipl_blk   = raster_blk(issue_raster_p1);
+  assign cost_src_blk   = issue_raster_p2;
 
-  wire [TAG_W-1:0] tq_tag = {4'd0, 1'b0, tq_last, tq_slot, tq_i16, tq_raster, tq_mode};
+  reg [TQ_ITAG_W-1:0] issue_tag_p2;
+
+  always @(*) begin
+    issue_tag_p2 = {TQ_ITAG_W{1'b0}};
+    issue_tag_p2[TQ_ITAG_MODE_LSB+:TQ_ITAG_MODE_W] = issue_mode_p2;
+    issue_tag_p2[TQ_ITAG_BLK_LSB+:TQ_ITAG_BLK_W] = issue_raster_p2;
+    issue_tag_p2[TQ_ITAG_I16] = issue_i16_p2;
+    issue_tag_p2[TQ_ITAG_SLOT] = issue_slot_p2;
+    issue_tag_p2[TQ_ITAG_LAST] = issue_last_p2;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tq_valid <= 1'b0;
+      issue_valid_p2 <= 1'b0;
     end else begin
-      tq_valid <= iss_valid;
+      issue_valid_p2 <= issue_valid_p1;
     end
   end
 
   always @(posedge clk) begin
-    tq_i16    <= iss_i16;
-    tq_pass2  <= iss_pass2;
-    tq_slot   <= iss_slot;
-    tq_last   <= iss_last;
-    tq_mode   <= iss_mode;
-    tq_raster <= iss_raster;
+    issue_i16_p2    <= issue_i16_p1;
+    issue_pass2_p2  <= issue_pass2_p1;
+    issue_slot_p2   <= issue_slot_p1;
+    issue_last_p2   <= issue_last_p1;
+    issue_mode_p2   <= issue_mode_p1;
+    issue_raster_p2 <= issue_raster_p1;
   end
 
   // ===========================================================================
   // Intra TQR, rate and SSD units
   // ===========================================================================
-  wire             lev_valid;
-  wire [TAG_W-1:0] lev_tag;
-  wire             lev_pass2;
-  wire [    255:0] lev;
-  wire             rec_valid;
-  wire [TAG_W-1:0] rec_tag;
-  wire [    127:0] rec;
-  wire [    127:0] rec_src;
-  wire             dc_valid;
-  wire             dc_slot;
-  wire             dc_comp;
-  wire [TAG_W-1:0] dc_tag;
-  wire [    255:0] dc_lev;
+  wire                 lev_valid;
+  wire [TQ_ITAG_W-1:0] lev_tag;
+  wire                 lev_pass2;
+  wire [        255:0] lev;
+  wire                 rec_valid;
+  wire [TQ_ITAG_W-1:0] rec_tag;
+  wire [        127:0] rec;
+  wire [        127:0] rec_src;
+  wire                 dc_valid;
+  wire                 dc_slot;
+  wire                 dc_comp;
+  wire [TQ_ITAG_W-1:0] dc_tag;
+  wire [        255:0] dc_lev;
 
   tq_tqr u_tqr (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (tq_valid),
-      .in_tag   (tq_tag),
-      .in_pass2 (tq_pass2),
-      .in_dcmode(tq_i16 ? DCMODE_LUMA : DCMODE_NONE),
-      .in_slot  (tq_slot),
-      .in_blk   (tq_raster),
+      .in_valid (issue_valid_p2),
+      .in_tag   (issue_tag_p2),
+      .in_pass2 (issue_pass2_p2),
+      .in_dcmode(issue_i16_p2 ? DCMODE_LUMA : DCMODE_NONE),
+      .in_slot  (issue_slot_p2),
+      .in_blk   (issue_raster_p2),
       .in_pred  (ipred_l_pred),
       .in_src   (pre_src_l),
       .in_mf    (ws_mf[255:0]),
@@ -464,9 +339,9 @@ module tq_cost (
 
   // Levels into the rate unit: I16 pass 1 and I4 blocks first, then a held
   // luma DC block when the level stream leaves a gap
-  wire lev_i16 = lev_valid && lev_tag[TAG_I16];
+  wire lev_i16 = lev_valid && lev_tag[TQ_ITAG_I16];
   wire lev_i16_p1 = lev_i16 && !lev_pass2;
-  wire lev_i4 = lev_valid && !lev_tag[TAG_I16];
+  wire lev_i4 = lev_valid && !lev_tag[TQ_ITAG_I16];
 
   reg [1:0] dc_pending;
   reg [255:0] dc_hold[0:1];
@@ -476,12 +351,20 @@ module tq_cost (
   wire dc_feed_slot = !dc_pending[0];
 
   wire rate_in_valid = lev_i16_p1 || lev_i4 || dc_feed;
-  wire [TAG_W-1:0] rate_in_tag = dc_feed ? {4'd0, 1'b1, 1'b0, dc_feed_slot, 1'b1, 8'd0} : lev_tag;
+  reg [TQ_ITAG_W-1:0] dc_feed_tag;
+  wire [TQ_ITAG_W-1:0] rate_in_tag = dc_feed ? dc_feed_tag : lev_tag;
+
+  always @(*) begin
+    dc_feed_tag = {TQ_ITAG_W{1'b0}};
+    dc_feed_tag[TQ_ITAG_I16] = 1'b1;
+    dc_feed_tag[TQ_ITAG_SLOT] = dc_feed_slot;
+    dc_feed_tag[TQ_ITAG_DC] = 1'b1;
+  end
   wire [2:0] rate_in_cat = dc_feed ? TQ_CAT_LUMA_DC : lev_i4 ? TQ_CAT_LUMA_4X4 : TQ_CAT_LUMA_AC;
   wire [255:0] rate_in_lev = dc_feed ? dc_hold[dc_feed_slot] : lev;
 
   wire rate_valid;
-  wire [TAG_W-1:0] rate_tag;
+  wire [TQ_ITAG_W-1:0] rate_tag;
   wire [NZ_W-1:0] rate_tc;
   wire [3:0] rate_last;
   wire [RATE_W-1:0] rate_rest;
@@ -507,9 +390,9 @@ module tq_cost (
       .rate_bits   (rate_bits)
   );
 
-  wire             ssd_valid;
-  wire [TAG_W-1:0] ssd_tag;
-  wire [SSD_W-1:0] ssd_sum;
+  wire                 ssd_valid;
+  wire [TQ_ITAG_W-1:0] ssd_tag;
+  wire [    SSD_W-1:0] ssd_sum;
 
   tq_cost_ssd #(
       .SUM_BITS(SSD_W)
@@ -606,9 +489,9 @@ module tq_cost (
       .best16_mode   (best16_mode),
       .best16_buf    (best16_buf),
       .best16_counts (best16_counts),
-      .f4_valid      (f4_valid),
-      .f4_slot       (f4_slot),
-      .f4_cost       (f4_cost),
+      .final_valid_p4(f4_valid),
+      .final_slot_p4 (f4_slot),
+      .final_cost_p4 (f4_cost),
       .fin_mode      (fin_mode),
       .i16_dc_done   (i16_dc_done),
       .dc_ctx        (dc_ctx)
@@ -711,27 +594,27 @@ module tq_cost (
   // Issue registers for both sequencers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      iss_valid <= 1'b0;
+      issue_valid_p1 <= 1'b0;
     end else begin
-      iss_valid <= i16_issue || i4_issue;
+      issue_valid_p1 <= i16_issue || i4_issue;
     end
   end
 
   always @(posedge clk) begin
     if (i16_issue) begin
-      iss_i16    <= 1'b1;
-      iss_pass2  <= i16_iss_pass2;
-      iss_slot   <= i16_iss_slot;
-      iss_last   <= 1'b0;
-      iss_mode   <= {2'd0, i16_iss_mode};
-      iss_raster <= i16_iss_blk;
+      issue_i16_p1    <= 1'b1;
+      issue_pass2_p1  <= i16_iss_pass2;
+      issue_slot_p1   <= i16_iss_slot;
+      issue_last_p1   <= 1'b0;
+      issue_mode_p1   <= {2'd0, i16_iss_mode};
+      issue_raster_p1 <= i16_iss_blk;
     end else begin
-      iss_i16    <= 1'b0;
-      iss_pass2  <= 1'b0;
-      iss_slot   <= 1'b0;
-      iss_last   <= i4_iss_last;
-      iss_mode   <= i4_iss_mode;
-      iss_raster <= i4_iss_raster;
+      issue_i16_p1    <= 1'b0;
+      issue_pass2_p1  <= 1'b0;
+      issue_slot_p1   <= 1'b0;
+      issue_last_p1   <= i4_iss_last;
+      issue_mode_p1   <= i4_iss_mode;
+      issue_raster_p1 <= i4_iss_raster;
     end
   end
 
@@ -739,13 +622,13 @@ module tq_cost (
   // Pool writes
   // ===========================================================================
   assign cost_pw_lev_en  = lev_i16_p1 || commit_pending;
-  assign cost_pw_lev_buf = commit_pending ? i4_buf : i16_lev_bufs[3*lev_tag[TAG_SLOT]+:3];
-  assign cost_pw_lev_blk = commit_pending ? i4_raster : lev_tag[TAG_BLK_LSB+:4];
+  assign cost_pw_lev_buf = commit_pending ? i4_buf : i16_lev_bufs[3*lev_tag[TQ_ITAG_SLOT]+:3];
+  assign cost_pw_lev_blk = commit_pending ? i4_raster : lev_tag[TQ_ITAG_BLK_LSB+:TQ_ITAG_BLK_W];
   assign cost_pw_lev     = commit_pending ? best4_lev : lev;
 
-  assign cost_pw_rec_en  = (rec_valid && rec_tag[TAG_I16]) || commit_pending;
-  assign cost_pw_rec_buf = commit_pending ? i4_buf : i16_rec_bufs[3*rec_tag[TAG_SLOT]+:3];
-  assign cost_pw_rec_blk = commit_pending ? i4_raster : rec_tag[TAG_BLK_LSB+:4];
+  assign cost_pw_rec_en  = (rec_valid && rec_tag[TQ_ITAG_I16]) || commit_pending;
+  assign cost_pw_rec_buf = commit_pending ? i4_buf : i16_rec_bufs[3*rec_tag[TQ_ITAG_SLOT]+:3];
+  assign cost_pw_rec_blk = commit_pending ? i4_raster : rec_tag[TQ_ITAG_BLK_LSB+:TQ_ITAG_BLK_W];
   assign cost_pw_rec     = commit_pending ? best4_rec : rec;
 
   assign cost_pw_dc_en   = dc_valid;
@@ -765,10 +648,10 @@ module tq_cost (
       .clk           (clk),
       .rst_n         (rst_n),
       .instance_id   (instance_id),
-      .st_add        (mb_state == ST_ADD),
-      .st_intra      (mb_state == ST_INTRA),
-      .st_choose     (mb_state == ST_CHOOSE),
-      .st_pick       (mb_state == ST_PICK),
+      .st_add        (st_add),
+      .st_intra      (st_intra),
+      .st_choose     (st_choose),
+      .st_pick       (st_pick),
       .st_drop       (cost_mb_drop),
       .i4_cost       (i4_cost),
       .i4_buf        (i4_buf),
@@ -844,15 +727,7 @@ module tq_cost (
   // Lists 1 to 5 serve the chroma and inter paths; the DC component and tag,
   // and the last scan position, are not needed here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = ^{
-    ws_mf[1535:256],
-    ws_ls[1535:256],
-    dc_comp,
-    dc_tag,
-    rate_last,
-    lr_mb_full[TQ_LR_SHIFT-1:0],
-    i4_raster
-  };
+  wire unused_ok = ^{ws_mf[1535:256], ws_ls[1535:256], dc_comp, dc_tag, rate_last, i4_raster};
 
   // Decision views read only by the bound checker
   wire unused_views = ^{

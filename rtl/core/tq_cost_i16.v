@@ -48,15 +48,16 @@ module tq_cost_i16 (
     output reg  [   1:0] best16_mode,
     output reg  [   2:0] best16_buf,
     output wire [  79:0] best16_counts,
-    output reg           f4_valid,
-    output reg           f4_slot,
-    output reg  [  31:0] f4_cost,
+    output reg           final_valid_p4,
+    output reg           final_slot_p4,
+    output reg  [  31:0] final_cost_p4,
     output reg  [   3:0] fin_mode,
     output reg  [   1:0] i16_dc_done,
     output reg  [   1:0] dc_ctx
 );
 
   `include "tq_defs.vh"
+  `include "tq_stage2.vh"
 
   // ===========================================================================
   // Constants
@@ -70,20 +71,14 @@ module tq_cost_i16 (
   localparam [RATE_W-1:0] RATE_MAX = {RATE_W{1'b1}};
   localparam [COST_W-1:0] COST_MAX = {COST_W{1'b1}};
 
-  // tag fields
-  localparam integer TAG_BLK_LSB = 4;
-  localparam integer TAG_I16 = 8;
-  localparam integer TAG_SLOT = 9;
-  localparam integer TAG_DC = 11;
-
   // AC bits of 16 blocks, each below 2^13, never carry past this width
   localparam integer AC_SUM_W = TQ_RATE_BITS + 4;
 
   // ===========================================================================
   // Functions
   // ===========================================================================
-  // Context class of a block from its neighbors' counts. Counts are at most
-  // 16, so the top bit of the half sum is always zero.
+  // Context class from neighbor counts
+  // (counts are at most 16, so the top bit of the half sum stays zero)
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic [1:0] ctx_class;
     input have_a;
@@ -233,7 +228,8 @@ module tq_cost_i16 (
   reg [RATE_W-1:0] ac_rest_p1;
   reg ac_valid_p2;
   reg ac_slot_p2;
-  reg [RATE_W-1:0] ac_bits_p2;
+  reg [7:0] ac_token_p2;
+  reg [RATE_W-1:0] ac_rest_p2;
   reg ac_valid_p3;
   reg ac_slot_p3;
   reg [RATE_W-1:0] ac_bits_p3;
@@ -271,13 +267,14 @@ module tq_cost_i16 (
 
   always @(posedge clk) begin
     ac_slot_p1 <= pass_slot;
-    ac_ctx_p1  <= ctx_class(ac_have_a, ac_count_a, ac_have_b, ac_count_b);
-    ac_tc_p1   <= i16_tc[pass_slot][i16_blk];
+    ac_ctx_p1 <= ctx_class(ac_have_a, ac_count_a, ac_have_b, ac_count_b);
+    ac_tc_p1 <= i16_tc[pass_slot][i16_blk];
     ac_rest_p1 <= i16_rest[pass_slot][i16_blk];
     ac_slot_p2 <= ac_slot_p1;
-    ac_bits_p2 <= rate_add(ac_rest_p1, {8'd0, ac_token});
+    ac_token_p2 <= ac_token;
+    ac_rest_p2 <= ac_rest_p1;
     ac_slot_p3 <= ac_slot_p2;
-    ac_bits_p3 <= ac_bits_p2;
+    ac_bits_p3 <= rate_add(ac_rest_p2, {8'd0, ac_token_p2});
   end
 
   wire [1:0] final_ready;
@@ -312,19 +309,19 @@ module tq_cost_i16 (
         i16_rate_count[pass_slot] <= 5'd0;
       end
       if (dc_valid) dc_ready[dc_slot] <= 1'b1;
-      if (rate_valid && rate_tag[TAG_I16] && !rate_tag[TAG_DC]) begin
-        i16_rate_count[rate_tag[TAG_SLOT]] <= i16_rate_count[rate_tag[TAG_SLOT]] + 5'd1;
+      if (rate_valid && rate_tag[TQ_ITAG_I16] && !rate_tag[TQ_ITAG_DC]) begin
+        i16_rate_count[rate_tag[TQ_ITAG_SLOT]] <= i16_rate_count[rate_tag[TQ_ITAG_SLOT]] + 5'd1;
       end
-      if (rate_valid && rate_tag[TAG_I16] && rate_tag[TAG_DC]) begin
-        i16_dc_done[rate_tag[TAG_SLOT]] <= 1'b1;
+      if (rate_valid && rate_tag[TQ_ITAG_I16] && rate_tag[TQ_ITAG_DC]) begin
+        i16_dc_done[rate_tag[TQ_ITAG_SLOT]] <= 1'b1;
       end
       if (i16_p2_start) begin
         fin_pending[pass_slot]   <= 1'b1;
         fin_ssd_count[pass_slot] <= 5'd0;
         fin_ac_count[pass_slot]  <= 5'd0;
       end
-      if (ssd_valid && ssd_tag[TAG_I16]) begin
-        fin_ssd_count[ssd_tag[TAG_SLOT]] <= fin_ssd_count[ssd_tag[TAG_SLOT]] + 5'd1;
+      if (ssd_valid && ssd_tag[TQ_ITAG_I16]) begin
+        fin_ssd_count[ssd_tag[TQ_ITAG_SLOT]] <= fin_ssd_count[ssd_tag[TQ_ITAG_SLOT]] + 5'd1;
       end
       if (ac_valid_p3) begin
         fin_ac_count[ac_slot_p3] <= fin_ac_count[ac_slot_p3] + 5'd1;
@@ -341,12 +338,12 @@ module tq_cost_i16 (
       i16_buf[pass_slot]  <= pool_la_id;
       i16_mode[pass_slot] <= i16_list[2*pass_index+:2];
     end
-    if (rate_valid && rate_tag[TAG_I16] && !rate_tag[TAG_DC]) begin
-      i16_tc[rate_tag[TAG_SLOT]][rate_tag[TAG_BLK_LSB+:4]]   <= rate_tc;
-      i16_rest[rate_tag[TAG_SLOT]][rate_tag[TAG_BLK_LSB+:4]] <= rate_rest;
+    if (rate_valid && rate_tag[TQ_ITAG_I16] && !rate_tag[TQ_ITAG_DC]) begin
+      i16_tc[rate_tag[TQ_ITAG_SLOT]][rate_tag[TQ_ITAG_BLK_LSB+:TQ_ITAG_BLK_W]]   <= rate_tc;
+      i16_rest[rate_tag[TQ_ITAG_SLOT]][rate_tag[TQ_ITAG_BLK_LSB+:TQ_ITAG_BLK_W]] <= rate_rest;
     end
-    if (rate_valid && rate_tag[TAG_I16] && rate_tag[TAG_DC]) begin
-      i16_dc_bits[rate_tag[TAG_SLOT]] <= rate_bits;
+    if (rate_valid && rate_tag[TQ_ITAG_I16] && rate_tag[TQ_ITAG_DC]) begin
+      i16_dc_bits[rate_tag[TQ_ITAG_SLOT]] <= rate_bits;
     end
     if (i16_p2_start) begin
       fin_buf[pass_slot] <= i16_buf[pass_slot];
@@ -357,8 +354,8 @@ module tq_cost_i16 (
       fin_ssd[pass_slot]     <= {SSD_W{1'b0}};
       fin_ac_bits[pass_slot] <= {AC_SUM_W{1'b0}};
     end
-    if (ssd_valid && ssd_tag[TAG_I16]) begin
-      fin_ssd[ssd_tag[TAG_SLOT]] <= fin_ssd[ssd_tag[TAG_SLOT]] + ssd_sum;
+    if (ssd_valid && ssd_tag[TQ_ITAG_I16]) begin
+      fin_ssd[ssd_tag[TQ_ITAG_SLOT]] <= fin_ssd[ssd_tag[TQ_ITAG_SLOT]] + ssd_sum;
     end
     if (ac_valid_p3) begin
       fin_ac_bits[ac_slot_p3] <= fin_ac_bits[ac_slot_p3] + {4'd0, ac_bits_p3};
@@ -368,68 +365,68 @@ module tq_cost_i16 (
   // ---------------------------------------------------------------------------
   // I16 mode finish: rate, lambda-rate product, J and compare
   // ---------------------------------------------------------------------------
-  reg                  f1_valid;
-  reg                  f1_slot;
-  reg  [   AC_SUM_W:0] f1_rate_sum;
-  reg                  f2_valid;
-  reg                  f2_slot;
-  reg  [   RATE_W-1:0] f2_rate;
-  reg                  f3_valid;
-  reg                  f3_slot;
-  reg  [   COST_W-1:0] f3_lr;
+  reg                  final_valid_p1;
+  reg                  final_slot_p1;
+  reg  [   AC_SUM_W:0] rate_sum_p1;
+  reg                  final_valid_p2;
+  reg                  final_slot_p2;
+  reg  [   RATE_W-1:0] rate_p2;
+  reg                  final_valid_p3;
+  reg                  final_slot_p3;
+  reg  [   COST_W-1:0] lr_p3;
 
   reg                  best16_have;
-  reg  [     NZ_W-1:0] best16_tc                                           [0:BLOCKS-1];
+  reg  [     NZ_W-1:0] best16_tc                                                       [0:BLOCKS-1];
 
-  wire [LR_FULL_W-1:0] f2_lr_full = ws_lambda * f2_rate;
-  wire                 f4_better = !best16_have || (f4_cost < best16_cost);
+  wire [LR_FULL_W-1:0] lr_full_p2 = ws_lambda * rate_p2;
+  wire                 final_better_p4 = !best16_have || (final_cost_p4 < best16_cost);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      f1_valid        <= 1'b0;
-      f2_valid        <= 1'b0;
-      f3_valid        <= 1'b0;
-      f4_valid        <= 1'b0;
+      final_valid_p1  <= 1'b0;
+      final_valid_p2  <= 1'b0;
+      final_valid_p3  <= 1'b0;
+      final_valid_p4  <= 1'b0;
       best16_have     <= 1'b0;
       i16_final_count <= 3'd0;
       i16_free        <= 8'd0;
     end else begin
-      f1_valid <= final_fire;
-      f2_valid <= f1_valid;
-      f3_valid <= f2_valid;
-      f4_valid <= f3_valid;
+      final_valid_p1 <= final_fire;
+      final_valid_p2 <= final_valid_p1;
+      final_valid_p3 <= final_valid_p2;
+      final_valid_p4 <= final_valid_p3;
       i16_free <= 8'd0;
       if (mb_setup) begin
         best16_have     <= 1'b0;
         i16_final_count <= 3'd0;
-      end else if (f4_valid) begin
+      end else if (final_valid_p4) begin
         i16_final_count <= i16_final_count + 3'd1;
         best16_have     <= 1'b1;
-        if (f4_better) begin
+        if (final_better_p4) begin
           if (best16_have) i16_free <= 8'd1 << best16_buf;
         end else begin
-          i16_free <= 8'd1 << fin_buf[f4_slot];
+          i16_free <= 8'd1 << fin_buf[final_slot_p4];
         end
       end
     end
   end
 
   always @(posedge clk) begin
-    f1_slot <= final_slot;
-    f1_rate_sum <= {5'd0, i16_dc_bits[final_slot]} + {1'b0, fin_ac_bits[final_slot]} +
+    final_slot_p1 <= final_slot;
+    rate_sum_p1 <= {5'd0, i16_dc_bits[final_slot]} + {1'b0, fin_ac_bits[final_slot]} +
         {5'd0, mb_i16_bits};
-    f2_slot <= f1_slot;
-    f2_rate <= (f1_rate_sum > {5'd0, RATE_MAX}) ? RATE_MAX : f1_rate_sum[RATE_W-1:0];
-    f3_slot <= f2_slot;
-    f3_lr <= {{(COST_W - LR_FULL_W + TQ_LR_SHIFT) {1'b0}}, f2_lr_full[LR_FULL_W-1:TQ_LR_SHIFT]};
-    f4_slot <= f3_slot;
-    f4_cost <= cost_add({{(COST_W - SSD_W) {1'b0}}, fin_ssd[f3_slot]}, f3_lr);
-    if (f4_valid && f4_better) begin
-      best16_cost <= f4_cost;
-      best16_mode <= fin_mode[2*f4_slot+:2];
-      best16_buf  <= fin_buf[f4_slot];
+    final_slot_p2 <= final_slot_p1;
+    rate_p2 <= (rate_sum_p1 > {5'd0, RATE_MAX}) ? RATE_MAX : rate_sum_p1[RATE_W-1:0];
+    final_slot_p3 <= final_slot_p2;
+    lr_p3 <= {{(COST_W - LR_FULL_W + TQ_LR_SHIFT) {1'b0}}, lr_full_p2[LR_FULL_W-1:TQ_LR_SHIFT]};
+    final_slot_p4 <= final_slot_p3;
+    final_cost_p4 <= cost_add({{(COST_W - SSD_W) {1'b0}}, fin_ssd[final_slot_p3]}, lr_p3);
+    if (final_valid_p4 && final_better_p4) begin
+      best16_cost <= final_cost_p4;
+      best16_mode <= fin_mode[2*final_slot_p4+:2];
+      best16_buf  <= fin_buf[final_slot_p4];
       for (b = 0; b < BLOCKS; b = b + 1) begin
-        best16_tc[b] <= fin_tc[f4_slot][b];
+        best16_tc[b] <= fin_tc[final_slot_p4][b];
       end
     end
   end
@@ -461,7 +458,7 @@ module tq_cost_i16 (
 
   // Low product bits fall to the shift, and pass indices stay below 4
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = ^{f2_lr_full[TQ_LR_SHIFT-1:0], pass_p1_index[2], pass_p2_index[2]};
+  wire unused_ok = ^{lr_full_p2[TQ_LR_SHIFT-1:0], pass_p1_index[2], pass_p2_index[2]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

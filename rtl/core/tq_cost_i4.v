@@ -67,6 +67,7 @@ module tq_cost_i4 (
 );
 
   `include "tq_defs.vh"
+  `include "tq_stage2.vh"
 
   // ===========================================================================
   // Constants
@@ -79,11 +80,6 @@ module tq_cost_i4 (
   localparam integer LR_FULL_W = TQ_LAMBDA_BITS + TQ_RATE_BITS;
   localparam [RATE_W-1:0] RATE_MAX = {RATE_W{1'b1}};
   localparam [COST_W-1:0] COST_MAX = {COST_W{1'b1}};
-
-  // tag fields
-  localparam integer TAG_MODE_LSB = 0;
-  localparam integer TAG_I16 = 8;
-  localparam integer TAG_LAST = 10;
 
   // modes and mode-bit fields
   localparam integer I4_MODES = 9;
@@ -101,8 +97,8 @@ module tq_cost_i4 (
     end
   endfunction
 
-  // Context class of a block from its neighbors' counts. Counts are at most
-  // 16, so the top bit of the half sum is always zero.
+  // Context class from neighbor counts
+  // (counts are at most 16, so the top bit of the half sum stays zero)
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic [1:0] ctx_class;
     input have_a;
@@ -285,10 +281,10 @@ module tq_cost_i4 (
   reg [NZ_W-1:0] mode_tc[0:I4_MODES-1];
   reg [COST_W-1:0] mode_lr[0:I4_MODES-1];
 
-  wire [3:0] lev_mode = lev_tag[TAG_MODE_LSB+:4];
-  wire [3:0] rec_mode = rec_tag[TAG_MODE_LSB+:4];
-  wire [3:0] rate_mode = rate_tag[TAG_MODE_LSB+:4];
-  wire [3:0] ssd_mode = ssd_tag[TAG_MODE_LSB+:4];
+  wire [3:0] lev_mode = lev_tag[TQ_ITAG_MODE_LSB+:TQ_ITAG_MODE_W];
+  wire [3:0] rec_mode = rec_tag[TQ_ITAG_MODE_LSB+:TQ_ITAG_MODE_W];
+  wire [3:0] rate_mode = rate_tag[TQ_ITAG_MODE_LSB+:TQ_ITAG_MODE_W];
+  wire [3:0] ssd_mode = ssd_tag[TQ_ITAG_MODE_LSB+:TQ_ITAG_MODE_W];
 
   // rate plus mode bits, then its lambda-rate product
   reg [RATE_W-1:0] mb_rate;
@@ -300,14 +296,14 @@ module tq_cost_i4 (
     if (!rst_n) begin
       mb_valid <= 1'b0;
     end else begin
-      mb_valid <= rate_valid && !rate_tag[TAG_I16];
+      mb_valid <= rate_valid && !rate_tag[TQ_ITAG_I16];
     end
   end
 
   always @(posedge clk) begin
-    if (lev_valid && !lev_tag[TAG_I16]) mode_lev[lev_mode] <= lev;
-    if (rec_valid && !rec_tag[TAG_I16]) mode_rec[rec_mode] <= rec;
-    if (rate_valid && !rate_tag[TAG_I16]) begin
+    if (lev_valid && !lev_tag[TQ_ITAG_I16]) mode_lev[lev_mode] <= lev;
+    if (rec_valid && !rec_tag[TQ_ITAG_I16]) mode_rec[rec_mode] <= rec;
+    if (rate_valid && !rate_tag[TQ_ITAG_I16]) begin
       mode_tc[rate_mode] <= rate_tc;
       mb_mode            <= rate_mode;
       mb_rate            <= rate_add(rate_bits, {8'd0, mode_bits});
@@ -326,18 +322,18 @@ module tq_cost_i4 (
     if (!rst_n) begin
       j_valid <= 1'b0;
     end else begin
-      j_valid <= ssd_valid && !ssd_tag[TAG_I16];
+      j_valid <= ssd_valid && !ssd_tag[TQ_ITAG_I16];
     end
   end
 
   always @(posedge clk) begin
-    j_last <= ssd_tag[TAG_LAST];
+    j_last <= ssd_tag[TQ_ITAG_LAST];
     j_mode <= ssd_mode;
     j_cost <= cost_add({{(COST_W - SSD_W) {1'b0}}, ssd_sum}, mode_lr[ssd_mode]);
   end
 
-  // Running minimum over the block's modes, which arrive in ascending order,
-  // so a strictly lower cost is needed to replace the current best.
+  // Modes arrive in ascending order, so only a strictly lower cost replaces the best and
+  // the lowest mode wins a tie
   reg               best4_have;
   reg  [  NZ_W-1:0] best4_tc;
   reg  [COST_W-1:0] i4_sum;

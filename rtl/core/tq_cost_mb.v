@@ -80,6 +80,7 @@ module tq_cost_mb (
 );
 
   `include "tq_defs.vh"
+  `include "tq_stage2.vh"
 
   // ===========================================================================
   // Constants
@@ -189,44 +190,49 @@ module tq_cost_mb (
 
   always @(posedge clk) begin
     if (st_pick) begin
-      cost_h_qid  <= pre_s2_qid;
-      cost_h_i16  <= win_i16;
+      cost_h_qid <= pre_s2_qid;
+      cost_h_i16 <= win_i16;
       cost_h_lbuf <= choose_inter ? inter_p_lbuf : win_i4 ? i4_buf : best16_buf;
       cost_h_cbuf <= choose_inter ? inter_p_cbuf : inter_c_buf;
       cost_wb_lbuf <= choose_inter ? inter_p_lbuf : win_i4 ? i4_buf : best16_buf;
       cost_wb_cbuf <= choose_inter ? inter_p_cbuf : inter_c_buf;
 
       cost_h_hdr <= 128'd0;
-      cost_h_hdr[TQ_OH_KIND_LSB+:2] <= TQ_KIND_MB;
-      cost_h_hdr[TQ_OH_STREAM_LSB+:3] <= ws_stream;
-      cost_h_hdr[TQ_OH_TAG_LSB+:4] <= ws_tag;
-      cost_h_hdr[TQ_OH_MBX_LSB+:8] <= ws_mbx;
-      cost_h_hdr[TQ_OH_MBY_LSB+:8] <= ws_mby;
-      cost_h_hdr[TQ_OH_ID_LSB+:3] <= instance_id;
-      cost_h_hdr[TQ_OH_GEN_LSB+:8] <= ws_gen;
-      cost_h_hdr[TQ_RH_MBTYPE_LSB+:3] <= win_type;
-      cost_h_hdr[TQ_RH_QP_LSB+:6] <= ws_qp_y;
+      cost_h_hdr[TQ_OH_KIND_LSB+:TQ_OH_KIND_W] <= TQ_KIND_MB;
+      cost_h_hdr[TQ_OH_STREAM_LSB+:TQ_STREAM_W] <= ws_stream;
+      cost_h_hdr[TQ_OH_TAG_LSB+:TQ_TAG_W] <= ws_tag;
+      cost_h_hdr[TQ_OH_MBX_LSB+:TQ_MBX_W] <= ws_mbx;
+      cost_h_hdr[TQ_OH_MBY_LSB+:TQ_MBY_W] <= ws_mby;
+      cost_h_hdr[TQ_OH_ID_LSB+:TQ_ID_W] <= instance_id;
+      cost_h_hdr[TQ_OH_GEN_LSB+:TQ_GEN_W] <= ws_gen;
+      cost_h_hdr[TQ_RH_MBTYPE_LSB+:TQ_MBTYPE_W] <= win_type;
+      cost_h_hdr[TQ_RH_QP_LSB+:TQ_QP_W] <= ws_qp_y;
       cost_h_hdr[TQ_RH_SLICE_BIT] <= ws_slice;
       cost_h_hdr[TQ_RH_PTYPE_BIT] <= ws_ptype;
-      cost_h_hdr[TQ_RH_CBP_LSB+:6] <= win_cbp;
-      cost_h_hdr[TQ_RH_CMODE_LSB+:2] <= choose_inter ? 2'd0 : inter_c_mode;
-      cost_h_hdr[TQ_RH_I16M_LSB+:2] <= win_i16 ? best16_mode : 2'd0;
-      cost_h_hdr[TQ_RH_FLAGS_LSB+:7] <= pre_s2_flags;
-      cost_h_hdr[TQ_RH_CIDX_LSB+:2] <= choose_inter ? inter_p_cidx : 2'd0;
-      cost_h_hdr[TQ_RH_NCAND_LSB+:3] <= pre_s2_ncand;
-      cost_h_hdr[TQ_RH_COST_LSB+:32] <= win_cost;
+      cost_h_hdr[TQ_RH_CBP_LSB+:TQ_RH_CBP_W] <= win_cbp;
+      cost_h_hdr[TQ_RH_CMODE_LSB+:TQ_RH_CMODE_W] <= choose_inter ? 2'd0 : inter_c_mode;
+      cost_h_hdr[TQ_RH_I16M_LSB+:TQ_RH_I16M_W] <= win_i16 ? best16_mode : 2'd0;
+      cost_h_hdr[TQ_RH_FLAGS_LSB+:TQ_FLAG_W] <= pre_s2_flags;
+      cost_h_hdr[TQ_RH_CIDX_LSB+:TQ_RH_CIDX_W] <= choose_inter ? inter_p_cidx : 2'd0;
+      cost_h_hdr[TQ_RH_NCAND_LSB+:TQ_RH_NCAND_W] <= pre_s2_ncand;
+      cost_h_hdr[TQ_RH_COST_LSB+:TQ_COST_BITS] <= win_cost;
 
       cost_h_modes <= 128'd0;
-      cost_h_nz    <= 128'd0;
-      cost_h_mv    <= 128'd0;
-      cost_h_mvd   <= 128'd0;
+      cost_h_nz <= 128'd0;
+      cost_h_mv <= 128'd0;
+      cost_h_mvd <= 128'd0;
       for (k = 0; k < BLOCKS; k = k + 1) begin
         if (win_i4) begin
-          cost_h_modes[4*k+:4] <= i4_modes_r[4*blk_raster(k[3:0])+:4];
-          cost_h_modes[64+k] <= i4_mpm_flags[blk_raster(k[3:0])];
-          cost_h_modes[80+3*k+:3] <= i4_rems[3*blk_raster(k[3:0])+:3];
+          cost_h_modes[TQ_RB_I4MODE_LSB+TQ_I4MODE_W*k+:TQ_I4MODE_W] <=
+              i4_modes_r[TQ_I4MODE_W*blk_raster(
+              k[3:0]
+          )+:TQ_I4MODE_W];
+          cost_h_modes[TQ_RB_MPM_LSB+k] <= i4_mpm_flags[blk_raster(k[3:0])];
+          cost_h_modes[TQ_RB_REM_LSB+TQ_RB_REM_W*k+:TQ_RB_REM_W] <= i4_rems[TQ_RB_REM_W*blk_raster(
+              k[3:0]
+          )+:TQ_RB_REM_W];
         end
-        cost_h_nz[NZ_W*k+:NZ_W] <= choose_inter ? inter_p_nz[NZ_W*blk_raster(
+        cost_h_nz[TQ_RB_LUMA_NZ_LSB+NZ_W*k+:NZ_W] <= choose_inter ? inter_p_nz[NZ_W*blk_raster(
             k[3:0]
         )+:NZ_W] : win_i4 ? i4_counts[NZ_W*blk_raster(
             k[3:0]
@@ -234,10 +240,10 @@ module tq_cost_mb (
             k[3:0]
         )+:NZ_W];
       end
-      cost_h_nz[80+:40] <= choose_inter ? inter_p_c_nz : inter_c_nz;
+      cost_h_nz[TQ_RB_CHROMA_NZ_LSB+:TQ_RB_CHROMA_NZ_W] <= choose_inter ? inter_p_c_nz : inter_c_nz;
       if (choose_inter) begin
-        cost_h_mv[111:0]  <= inter_p_mv;
-        cost_h_mvd[119:0] <= inter_p_mvd;
+        cost_h_mv[TQ_RB_MV_W-1:0]   <= inter_p_mv;
+        cost_h_mvd[TQ_RB_MVD_W-1:0] <= inter_p_mvd;
       end
 
       for (k = 0; k < BLOCKS; k = k + 1) begin
@@ -256,9 +262,10 @@ module tq_cost_mb (
           endcase
         end
       end
-      cost_wb_nz_cb <= choose_inter ? inter_p_c_nz[19:0] : inter_c_nz[19:0];
-      cost_wb_nz_cr <= choose_inter ? inter_p_c_nz[39:20] : inter_c_nz[39:20];
-      cost_wb_kind  <= choose_inter ? TQ_NK_INTER : win_i4 ? TQ_NK_I4 : TQ_NK_I16;
+      cost_wb_nz_cb <= choose_inter ? inter_p_c_nz[0+:TQ_RB_CB_NZ_W] : inter_c_nz[0+:TQ_RB_CB_NZ_W];
+      cost_wb_nz_cr <= choose_inter ? inter_p_c_nz[TQ_RB_CB_NZ_W+:TQ_RB_CB_NZ_W] :
+          inter_c_nz[TQ_RB_CB_NZ_W+:TQ_RB_CB_NZ_W];
+      cost_wb_kind <= choose_inter ? TQ_NK_INTER : win_i4 ? TQ_NK_I4 : TQ_NK_I16;
     end
   end
 

@@ -113,11 +113,7 @@ module tq_inter (
   localparam integer NZ_LUMA_W = LUMA_BLKS * TQ_NZ_BITS;
   localparam integer NZ_CHROMA_W = CHROMA_BLKS * TQ_NZ_BITS;
   localparam integer CNT_W = 5;
-  localparam integer ROW_W = 128;
-  localparam integer GRPS = 8;  // four luma row groups, four chroma half groups
-  localparam integer GRP_W = 3;
   localparam integer CHROMA_SRC0 = 16;  // first chroma block of pre_src_x
-  localparam integer CHROMA_BEAT0 = 16;  // first chroma beat of a candidate
 
   // tag fields
   localparam integer TAG_BLK_LSB = 0;  // [3:0]
@@ -278,8 +274,8 @@ module tq_inter (
   wire [1:0] next_idx = next_inter ? cand_next[1:0] : next_mode;
   wire [1:0] next_shape = pre_s2_cand_hdr[CAND_HDR_W*cand_next[1:0]+:2];
 
-  reg iss_act;
   wire job_go;
+  wire iss_act;
 
   assign job_go = job_pending && !iss_act && !ctx_busy[next_ctx] && pool_cb_valid &&
       (next_inter ? pool_lb_valid : ipred_ok);
@@ -343,188 +339,48 @@ module tq_inter (
   end
 
   // ---------------------------------------------------------------------------
-  // Candidate prediction fetch
+  // Candidate fetch and issue arbiter
   // ---------------------------------------------------------------------------
-  // Rows of a candidate are read in order into two row-group buffers: four
-  // luma rows give four blocks, two chroma beats give two blocks.
-  reg iss_ctx;
-  reg iss_inter;
-  reg [1:0] iss_idx;
-  reg [2:0] iss_cnt;  // chroma-mode P1 block
+  wire sel_p1;
+  wire sel_p2;
+  wire sel_ctx;
+  wire sel_inter;
+  wire sel_chroma;
+  wire sel_comp_cr;
+  wire [3:0] sel_blk;
+  wire [TQ_BLK_W-1:0] cur_pred;
+  wire dc_valid;
+  wire dc_slot;
+  wire dc_comp;
 
-  reg fet_act;
-  reg [GRP_W-1:0] fet_grp;
-  reg [1:0] fet_row;
-  reg fet_buf;
-  reg fet_done;  // every group read
-  reg rd_v;
-  reg rd_buf;
-  reg [1:0] rd_row;
-  reg rd_last;
-
-  reg [ROW_W-1:0] grp_row[0:1][0:3];
-  reg [1:0] grp_full;
-  reg [1:0] grp_fill;
-  reg [GRP_W-1:0] grp_id[0:1];
-  reg [1:0] grp_blk[0:1];
-  reg iss_buf;
-
-  wire [1:0] fet_last_row = fet_grp[2] ? 2'd1 : 2'd3;
-  // A group may start filling the buffer whose last block issues this cycle,
-  // because its first row is written two cycles later.
-  wire iss_frees;
-  wire fet_free = !grp_fill[fet_buf] && (!grp_full[fet_buf] || (iss_frees && (iss_buf == fet_buf)));
-  wire fet_start = iss_act && iss_inter && !fet_act && !fet_done && fet_free;
-
-  assign inter_cand_rd = fet_act;
-  assign inter_cand_idx = iss_idx;
-  assign inter_cand_beat = fet_grp[2] ? (CHROMA_BEAT0[BEAT_W-1:0] + {2'b00, fet_grp[1:0], 1'b0} +
-      {3'b000, fet_row}) : {1'b0, fet_grp[1:0], fet_row};
-
-  // ---------------------------------------------------------------------------
-  // Issue arbiter
-  // ---------------------------------------------------------------------------
-  // Pass 2 of a slot goes first, so the collector frees early; pass 1 of the
-  // issuing job fills the remaining cycles.
-  reg  [2:0] p2_rem  [0:3];  // {ctx, comp}
-  wire [3:0] p2_want;
-  reg  [1:0] p2_pick;
-  reg  [2:0] p2_blk;
-
-  genvar gi;
-  generate
-    for (gi = 0; gi < 4; gi = gi + 1) begin : g_p2
-      assign p2_want[gi] = (p2_rem[gi] != 3'd0);
-    end
-  endgenerate
-
-  always @(*) begin
-    p2_pick = p2_want[0] ? 2'd0 : p2_want[1] ? 2'd1 : p2_want[2] ? 2'd2 : 2'd3;
-    p2_blk  = {p2_pick[0], 2'b00} + (3'd4 - p2_rem[p2_pick]);
-  end
-
-  wire sel_p2 = |p2_want;
-  wire p1_ready = iss_act && (iss_inter ? grp_full[iss_buf] : 1'b1);
-  wire sel_p1 = !sel_p2 && p1_ready;
-
-  // block of the group buffer being issued
-  wire [GRP_W-1:0] cur_grp = grp_id[iss_buf];
-  wire [1:0] cur_k = grp_blk[iss_buf];
-  wire cur_chroma = cur_grp[2];
-  wire [1:0] cur_last_k = cur_chroma ? 2'd1 : 2'd3;
-  reg [TQ_BLK_W-1:0] cur_pred;
-  integer y;
-
-  always @(*) begin
-    for (y = 0; y < 4; y = y + 1) begin
-      if (cur_chroma) begin
-        cur_pred[32*y+:32] = grp_row[iss_buf][y>>1][64*(y&1)+32*cur_k[0]+:32];
-      end else begin
-        cur_pred[32*y+:32] = grp_row[iss_buf][y][32*cur_k+:32];
-      end
-    end
-  end
-
-  // chroma block number of a chroma group: {comp, by, bx}
-  wire [2:0] cur_cblk = {cur_grp[1:0], cur_k[0]};
-  wire [3:0] cur_lblk = {cur_grp[1:0], cur_k};
-  assign iss_frees = sel_p1 && iss_inter && (cur_k == cur_last_k);
-  wire iss_p1_last = iss_inter ? (cur_grp == (GRPS[GRP_W-1:0] - 1'b1)) && (cur_k == cur_last_k) :
-      (iss_cnt == 3'd7);
-
-  assign inter_ipc_valid = sel_p1 && !iss_inter;
-  assign inter_ipc_mode  = iss_idx;
-  assign inter_ipc_blk   = iss_cnt;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      iss_act    <= 1'b0;
-      iss_ctx    <= 1'b0;
-      iss_inter  <= 1'b0;
-      iss_idx    <= 2'd0;
-      iss_cnt    <= 3'd0;
-      iss_buf    <= 1'b0;
-      fet_act    <= 1'b0;
-      fet_grp    <= {GRP_W{1'b0}};
-      fet_row    <= 2'd0;
-      fet_buf    <= 1'b0;
-      fet_done   <= 1'b0;
-      rd_v       <= 1'b0;
-      rd_buf     <= 1'b0;
-      rd_row     <= 2'd0;
-      rd_last    <= 1'b0;
-      grp_full   <= 2'b00;
-      grp_fill   <= 2'b00;
-      grp_blk[0] <= 2'd0;
-      grp_blk[1] <= 2'd0;
-      grp_id[0]  <= {GRP_W{1'b0}};
-      grp_id[1]  <= {GRP_W{1'b0}};
-    end else begin
-      // read return
-      rd_v <= fet_act;
-      rd_buf <= fet_buf;
-      rd_row <= fet_row;
-      rd_last <= fet_act && (fet_row == fet_last_row);
-      if (rd_v && rd_last) begin
-        grp_full[rd_buf] <= 1'b1;
-        grp_fill[rd_buf] <= 1'b0;
-      end
-
-      // pass-1 issue
-      if (job_go) begin
-        iss_act   <= 1'b1;
-        iss_ctx   <= next_ctx;
-        iss_inter <= next_inter;
-        iss_idx   <= next_idx;
-        iss_cnt   <= 3'd0;
-        iss_buf   <= 1'b0;
-      end else if (sel_p1) begin
-        if (iss_inter) begin
-          grp_blk[iss_buf] <= cur_k + 1'b1;
-          if (cur_k == cur_last_k) begin
-            grp_full[iss_buf] <= 1'b0;
-            iss_buf <= ~iss_buf;
-          end
-        end else begin
-          iss_cnt <= iss_cnt + 1'b1;
-        end
-        if (iss_p1_last) begin
-          iss_act <= 1'b0;
-        end
-      end
-
-      // group reads
-      if (job_go) begin
-        fet_act  <= 1'b0;
-        fet_grp  <= {GRP_W{1'b0}};
-        fet_row  <= 2'd0;
-        fet_buf  <= 1'b0;
-        fet_done <= !next_inter;
-      end else if (fet_start) begin
-        fet_act <= 1'b1;
-        fet_row <= 2'd0;
-        grp_fill[fet_buf] <= 1'b1;
-        grp_id[fet_buf] <= fet_grp;
-        grp_blk[fet_buf] <= 2'd0;
-      end else if (fet_act) begin
-        fet_row <= fet_row + 1'b1;
-        if (fet_row == fet_last_row) begin
-          fet_act <= 1'b0;
-          fet_buf <= ~fet_buf;
-          fet_grp <= fet_grp + 1'b1;
-          if (fet_grp == (GRPS[GRP_W-1:0] - 1'b1)) begin
-            fet_done <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rd_v) begin
-      grp_row[rd_buf][rd_row] <= pre_cand_data;
-    end
-  end
+  tq_inter_issue u_issue (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .job_go         (job_go),
+      .next_ctx       (next_ctx),
+      .next_inter     (next_inter),
+      .next_idx       (next_idx),
+      .ctx_inter      (ctx_inter),
+      .pre_cand_data  (pre_cand_data),
+      .dc_valid       (dc_valid),
+      .dc_slot        (dc_slot),
+      .dc_comp        (dc_comp),
+      .inter_cand_rd  (inter_cand_rd),
+      .inter_cand_idx (inter_cand_idx),
+      .inter_cand_beat(inter_cand_beat),
+      .inter_ipc_valid(inter_ipc_valid),
+      .inter_ipc_mode (inter_ipc_mode),
+      .inter_ipc_blk  (inter_ipc_blk),
+      .issue_active   (iss_act),
+      .sel_p1         (sel_p1),
+      .sel_p2         (sel_p2),
+      .sel_ctx        (sel_ctx),
+      .sel_inter      (sel_inter),
+      .sel_chroma     (sel_chroma),
+      .sel_comp_cr    (sel_comp_cr),
+      .sel_blk        (sel_blk),
+      .sel_pred       (cur_pred)
+  );
 
   // ---------------------------------------------------------------------------
   // TQR input stage
@@ -541,41 +397,6 @@ module tq_inter (
   reg [SRC_BLK_W-1:0] op_src_p2;
   reg [    TAG_W-1:0] op_tag_p2;
   reg [ TQ_BLK_W-1:0] op_pred_p2;
-
-  // selected operation
-  reg                 sel_chroma;
-  reg                 sel_comp_cr;
-  reg [          3:0] sel_blk;
-  reg                 sel_ctx;
-  reg                 sel_inter;
-
-  always @(*) begin
-    if (sel_p2) begin
-      sel_ctx     = p2_pick[1];
-      sel_inter   = ctx_inter[p2_pick[1]];
-      sel_chroma  = 1'b1;
-      sel_comp_cr = p2_pick[0];
-      sel_blk     = {1'b0, p2_blk};
-    end else if (iss_inter && !cur_chroma) begin
-      sel_ctx     = iss_ctx;
-      sel_inter   = 1'b1;
-      sel_chroma  = 1'b0;
-      sel_comp_cr = 1'b0;
-      sel_blk     = cur_lblk;
-    end else if (iss_inter) begin
-      sel_ctx     = iss_ctx;
-      sel_inter   = 1'b1;
-      sel_chroma  = 1'b1;
-      sel_comp_cr = cur_cblk[2];
-      sel_blk     = {1'b0, cur_cblk};
-    end else begin
-      sel_ctx     = iss_ctx;
-      sel_inter   = 1'b0;
-      sel_chroma  = 1'b1;
-      sel_comp_cr = iss_cnt[2];
-      sel_blk     = {1'b0, iss_cnt};
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -633,9 +454,6 @@ module tq_inter (
   wire [      TAG_W-1:0] rec_tag;
   wire [   TQ_BLK_W-1:0] rec;
   wire [   TQ_BLK_W-1:0] rec_src;
-  wire                   dc_valid;
-  wire                   dc_slot;
-  wire                   dc_comp;
   wire [      TAG_W-1:0] dc_tag;
   wire [TQ_BLKLEV_W-1:0] dc_lev;
 
@@ -854,9 +672,6 @@ module tq_inter (
         ctx_ssd[c]   <= {TQ_SSD_BITS{1'b0}};
         ctx_dcnz[c]  <= 2'b00;
       end
-      for (c = 0; c < 4; c = c + 1) begin
-        p2_rem[c] <= 3'd0;
-      end
     end else begin
       if (fin_release) begin
         ctx_busy[fin_ctx] <= 1'b0;
@@ -880,14 +695,6 @@ module tq_inter (
 
       if (mvp_done) begin
         ctx_mvd_ok[mvp_ctx] <= 1'b1;
-      end
-
-      // pass 2 of a component after its DC
-      if (dc_valid) begin
-        p2_rem[{dc_slot, dc_comp}] <= 3'd4;
-      end
-      if (sel_p2) begin
-        p2_rem[p2_pick] <= p2_rem[p2_pick] - 1'b1;
       end
 
       if (blk_rate_valid) begin
@@ -918,6 +725,7 @@ module tq_inter (
 
   // every result of the job is in
   wire [1:0] ctx_ready;
+  genvar gi;
   generate
     for (gi = 0; gi < 2; gi = gi + 1) begin : g_ready
       assign ctx_ready[gi] = ctx_busy[gi] && ctx_mvd_ok[gi] && (ctx_ndc[gi] == 2'd2) &&

@@ -77,13 +77,16 @@ module tq_inter_fin (
   localparam [2:0] STEP_CR = 3'd5;
 
   // states
-  localparam [2:0] FIN_IDLE = 3'd0;
-  localparam [2:0] FIN_INIT = 3'd1;
-  localparam [2:0] FIN_TOKEN = 3'd2;
-  localparam [2:0] FIN_MODE = 3'd3;
-  localparam [2:0] FIN_MUL = 3'd4;
-  localparam [2:0] FIN_SUM = 3'd5;
-  localparam [2:0] FIN_PICK = 3'd6;
+  localparam integer FIN_ST_W = 4;
+  localparam [FIN_ST_W-1:0] FIN_IDLE = 4'd0;
+  localparam [FIN_ST_W-1:0] FIN_INIT = 4'd1;
+  localparam [FIN_ST_W-1:0] FIN_TOKEN = 4'd2;
+  localparam [FIN_ST_W-1:0] FIN_LOOKUP = 4'd3;
+  localparam [FIN_ST_W-1:0] FIN_TOKEN_SUM = 4'd4;
+  localparam [FIN_ST_W-1:0] FIN_RATE = 4'd5;
+  localparam [FIN_ST_W-1:0] FIN_MUL = 4'd6;
+  localparam [FIN_ST_W-1:0] FIN_SUM = 4'd7;
+  localparam [FIN_ST_W-1:0] FIN_PICK = 4'd8;
 
   input wire clk;
   input wire rst_n;
@@ -184,22 +187,22 @@ module tq_inter_fin (
   // ---------------------------------------------------------------------------
   // Token bits by context, mode bits, lambda-rate, J
   // ---------------------------------------------------------------------------
-  reg [2:0] fin_st;
+  reg [FIN_ST_W-1:0] fin_st;
   reg [TQ_RATE_BITS-1:0] fin_rate_p2;
   wire [TQ_LAMBDA_BITS+TQ_RATE_BITS-1:0] lr_full = ws_lambda * fin_rate_p2;
 
   assign fin_release = (fin_st == FIN_PICK);
 
   reg [2:0] fin_step;
+  reg fin_step_first;
   reg [LR_W-1:0] fin_lr_p2;
   reg [TQ_COST_BITS-1:0] fin_j_p2;
 
-  wire [NZ_ALL_W-1:0] ftc = job_tc;
-  wire [32*TQ_NZ_BITS-1:0] ftc_pad = {{((32 - ALL_BLKS) * TQ_NZ_BITS) {1'b0}}, ftc};
+  wire [32*TQ_NZ_BITS-1:0] counts_pad = {{((32 - ALL_BLKS) * TQ_NZ_BITS) {1'b0}}, job_tc};
 
   // product bits below the shift and the index padding are not used
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = ^{lr_full[TQ_LR_SHIFT-1:0], ftc_pad[32*TQ_NZ_BITS-1:NZ_ALL_W]};
+  wire unused_ok = ^{lr_full[TQ_LR_SHIFT-1:0], counts_pad[32*TQ_NZ_BITS-1:NZ_ALL_W]};
   /* verilator lint_on UNUSEDSIGNAL */
   wire fin_inter = job_inter;
   wire [1:0] fin_idx = job_idx;
@@ -230,14 +233,14 @@ module tq_inter_fin (
         idx_b = idx - 5'd4;
         if (b != 0) begin
           av_a = 1'b1;
-          na   = ftc_pad[TQ_NZ_BITS*idx_a+:TQ_NZ_BITS];
+          na   = counts_pad[TQ_NZ_BITS*idx_a+:TQ_NZ_BITS];
         end else begin
           av_a = nbr_avail[TQ_AV_LEFT];
           na   = nbr_left_nz[TQ_NZ_BITS*fin_step[1:0]+:TQ_NZ_BITS];
         end
         if (fin_step[1:0] != 2'd0) begin
           av_b = 1'b1;
-          nb   = ftc_pad[TQ_NZ_BITS*idx_b+:TQ_NZ_BITS];
+          nb   = counts_pad[TQ_NZ_BITS*idx_b+:TQ_NZ_BITS];
         end else begin
           av_b = nbr_avail[TQ_AV_TOP];
           nb   = nbr_top_nz[TQ_NZ_BITS*b+:TQ_NZ_BITS];
@@ -249,7 +252,7 @@ module tq_inter_fin (
         idx_b = idx - 5'd2;
         if (b[0]) begin
           av_a = 1'b1;
-          na   = ftc_pad[TQ_NZ_BITS*idx_a+:TQ_NZ_BITS];
+          na   = counts_pad[TQ_NZ_BITS*idx_a+:TQ_NZ_BITS];
         end else begin
           av_a = nbr_avail[TQ_AV_LEFT];
           na   = cr ? nbr_left_nz_cr[TQ_NZ_BITS*b[1]+:TQ_NZ_BITS] :
@@ -257,50 +260,73 @@ module tq_inter_fin (
         end
         if (b[1]) begin
           av_b = 1'b1;
-          nb   = ftc_pad[TQ_NZ_BITS*idx_b+:TQ_NZ_BITS];
+          nb   = counts_pad[TQ_NZ_BITS*idx_b+:TQ_NZ_BITS];
         end else begin
           av_b = nbr_avail[TQ_AV_TOP];
           nb   = cr ? nbr_top_nz_cr[TQ_NZ_BITS*b[0]+:TQ_NZ_BITS] :
               nbr_top_nz_cb[TQ_NZ_BITS*b[0]+:TQ_NZ_BITS];
         end
       end
-      step_tc[b]  = ftc_pad[TQ_NZ_BITS*idx+:TQ_NZ_BITS];
+      step_tc[b]  = counts_pad[TQ_NZ_BITS*idx+:TQ_NZ_BITS];
       step_ctx[b] = ctx_class(av_a, na, av_b, nb);
     end
   end
 
+  // context and count of the step
+  reg [TQ_NZ_BITS-1:0] step_tc_p1[0:3];
+  reg [1:0] step_ctx_p1[0:3];
+  reg [TQ_CAT_W-1:0] step_cat_p1;
+  reg token_valid_p1;
+
+  always @(posedge clk) begin
+    step_cat_p1 <= step_cat;
+  end
+
+  // four lookups
   wire [7:0] step_bits[0:3];
+  reg [7:0] step_bits_p2[0:3];
+  reg token_valid_p2;
   genvar gi;
   generate
     for (gi = 0; gi < 4; gi = gi + 1) begin : g_token
       tq_cost_token u_token (
-          .in_cat    (step_cat),
-          .in_ctx    (step_ctx[gi]),
-          .in_tc     (step_tc[gi]),
+          .in_cat    (step_cat_p1),
+          .in_ctx    (step_ctx_p1[gi]),
+          .in_tc     (step_tc_p1[gi]),
           .ws_token  (ws_token),
           .token_bits(step_bits[gi])
       );
+
+      always @(posedge clk) begin
+        step_tc_p1[gi]   <= step_tc[gi];
+        step_ctx_p1[gi]  <= step_ctx[gi];
+        step_bits_p2[gi] <= step_bits[gi];
+      end
     end
   endgenerate
 
-  wire [9:0] step_sum = ({2'b00, step_bits[0]} + {2'b00, step_bits[1]}) +
-      ({2'b00, step_bits[2]} + {2'b00, step_bits[3]});
-  wire [7:0] mode_bits = fin_inter ? ws_modebits2[8*fin_shape+:8] : ws_modebits1[8*fin_idx+:8];
+  // step sum
+  wire [9:0] step_sum = ({2'b00, step_bits_p2[0]} + {2'b00, step_bits_p2[1]}) +
+      ({2'b00, step_bits_p2[2]} + {2'b00, step_bits_p2[3]});
+  reg [9:0] token_sum_p3;
+  reg token_valid_p3;
 
-  // token sums are registered and added one cycle later
-  reg [9:0] tok_sum_p2;
-  reg tok_v_p2;
-  wire [TQ_RATE_BITS-1:0] tok_add = tok_v_p2 ? {{(TQ_RATE_BITS - 10) {1'b0}}, tok_sum_p2} :
-      {TQ_RATE_BITS{1'b0}};
+  // mode and MVD bits, added once while the token pipeline fills
+  wire [7:0] mode_bits = fin_inter ? ws_modebits2[8*fin_shape+:8] : ws_modebits1[8*fin_idx+:8];
   wire [TQ_RATE_BITS-1:0] mvd_rate = fin_inter ?
       {{(TQ_RATE_BITS - MVD_BITS_W) {1'b0}}, job_mvd_bits} : {TQ_RATE_BITS{1'b0}};
-  wire [TQ_RATE_BITS-1:0] rate_add = tok_add + ((fin_st == FIN_MODE) ?
-      (mvd_rate + {{(TQ_RATE_BITS - 8) {1'b0}}, mode_bits}) : {TQ_RATE_BITS{1'b0}});
+  reg [TQ_RATE_BITS-1:0] mode_rate_p1;
+
+  // Every addend is non-negative, so adding the terms one at a time with saturation
+  // gives the same rate as any other order.
+  wire [TQ_RATE_BITS-1:0] rate_add = token_valid_p3 ?
+      {{(TQ_RATE_BITS - 10) {1'b0}}, token_sum_p3} : mode_rate_p1;
+  wire rate_step = token_valid_p3 || (fin_st == FIN_TOKEN && fin_step_first);
   wire [TQ_COST_BITS:0] j_sum = {{(TQ_COST_BITS + 1 - TQ_SSD_BITS) {1'b0}}, job_ssd} +
       {{(TQ_COST_BITS + 1 - LR_W) {1'b0}}, fin_lr_p2};
 
   // job results
-  wire [NZ_CHROMA_W-1:0] fin_c_nz = ftc[NZ_ALL_W-1:NZ_LUMA_W];
+  wire [NZ_CHROMA_W-1:0] fin_c_nz = job_tc[NZ_ALL_W-1:NZ_LUMA_W];
   wire fin_c_ac = |fin_c_nz;
   wire [1:0] fin_c_cbp = fin_c_ac ? 2'd2 : (|job_dcnz) ? 2'd1 : 2'd0;
   reg [3:0] fin_l_cbp;
@@ -308,10 +334,10 @@ module tq_inter_fin (
 
   always @(*) begin
     for (q = 0; q < 4; q = q + 1) begin
-      fin_l_cbp[q] = (ftc[TQ_NZ_BITS*(8*q[1]+2*q[0])+:TQ_NZ_BITS] != 5'd0) ||
-          (ftc[TQ_NZ_BITS*(8*q[1]+2*q[0]+1)+:TQ_NZ_BITS] != 5'd0) ||
-          (ftc[TQ_NZ_BITS*(8*q[1]+2*q[0]+4)+:TQ_NZ_BITS] != 5'd0) ||
-          (ftc[TQ_NZ_BITS*(8*q[1]+2*q[0]+5)+:TQ_NZ_BITS] != 5'd0);
+      fin_l_cbp[q] = (job_tc[TQ_NZ_BITS*(8*q[1]+2*q[0])+:TQ_NZ_BITS] != 5'd0) ||
+          (job_tc[TQ_NZ_BITS*(8*q[1]+2*q[0]+1)+:TQ_NZ_BITS] != 5'd0) ||
+          (job_tc[TQ_NZ_BITS*(8*q[1]+2*q[0]+4)+:TQ_NZ_BITS] != 5'd0) ||
+          (job_tc[TQ_NZ_BITS*(8*q[1]+2*q[0]+5)+:TQ_NZ_BITS] != 5'd0);
     end
   end
 
@@ -367,20 +393,26 @@ module tq_inter_fin (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fin_st        <= FIN_IDLE;
-      fin_step      <= 3'd0;
-      tok_v_p2      <= 1'b0;
-      fin_ctx       <= 1'b0;
-      inter_lfree   <= {POOL_BUFS{1'b0}};
-      inter_cfree   <= {POOL_BUFS{1'b0}};
-      inter_done    <= 1'b0;
-      c_best_v      <= 1'b0;
-      inter_p_valid <= 1'b0;
+      fin_st         <= FIN_IDLE;
+      fin_step       <= 3'd0;
+      token_valid_p1 <= 1'b0;
+      token_valid_p2 <= 1'b0;
+      token_valid_p3 <= 1'b0;
+      fin_step_first <= 1'b0;
+      fin_ctx        <= 1'b0;
+      inter_lfree    <= {POOL_BUFS{1'b0}};
+      inter_cfree    <= {POOL_BUFS{1'b0}};
+      inter_done     <= 1'b0;
+      c_best_v       <= 1'b0;
+      inter_p_valid  <= 1'b0;
     end else begin
       inter_lfree <= lfree_next;
       inter_cfree <= cfree_next;
 
-      tok_v_p2 <= (fin_st == FIN_TOKEN);
+      token_valid_p1 <= (fin_st == FIN_TOKEN);
+      token_valid_p2 <= token_valid_p1;
+      token_valid_p3 <= token_valid_p2;
+      fin_step_first <= (fin_st == FIN_INIT);
 
       case (fin_st)
         FIN_IDLE: begin
@@ -395,12 +427,14 @@ module tq_inter_fin (
         FIN_TOKEN: begin
           fin_step <= fin_step + 1'b1;
           if (fin_step == STEP_CR) begin
-            fin_st <= FIN_MODE;
+            fin_st <= FIN_LOOKUP;
           end
         end
-        FIN_MODE: fin_st <= FIN_MUL;
-        FIN_MUL:  fin_st <= FIN_SUM;
-        FIN_SUM:  fin_st <= FIN_PICK;
+        FIN_LOOKUP:    fin_st <= FIN_TOKEN_SUM;
+        FIN_TOKEN_SUM: fin_st <= FIN_RATE;
+        FIN_RATE:      fin_st <= FIN_MUL;
+        FIN_MUL:       fin_st <= FIN_SUM;
+        FIN_SUM:       fin_st <= FIN_PICK;
         default: begin
           fin_st  <= FIN_IDLE;
           fin_ctx <= ~fin_ctx;
@@ -429,14 +463,15 @@ module tq_inter_fin (
 
   // rate, lambda-rate and J
   always @(posedge clk) begin
-    case (fin_st)
-      FIN_INIT: fin_rate_p2 <= sat_add(job_rest, job_dcr);
-      FIN_TOKEN, FIN_MODE: fin_rate_p2 <= sat_add(fin_rate_p2, rate_add);
-      default: ;
-    endcase
-    tok_sum_p2 <= step_sum;
-    fin_lr_p2  <= lr_full[TQ_LAMBDA_BITS+TQ_RATE_BITS-1:TQ_LR_SHIFT];
-    fin_j_p2   <= j_sum[TQ_COST_BITS] ? {TQ_COST_BITS{1'b1}} : j_sum[TQ_COST_BITS-1:0];
+    if (fin_st == FIN_INIT) begin
+      fin_rate_p2 <= sat_add(job_rest, job_dcr);
+    end else if (rate_step) begin
+      fin_rate_p2 <= sat_add(fin_rate_p2, rate_add);
+    end
+    mode_rate_p1 <= mvd_rate + {{(TQ_RATE_BITS - 8) {1'b0}}, mode_bits};
+    token_sum_p3 <= step_sum;
+    fin_lr_p2 <= lr_full[TQ_LAMBDA_BITS+TQ_RATE_BITS-1:TQ_LR_SHIFT];
+    fin_j_p2 <= j_sum[TQ_COST_BITS] ? {TQ_COST_BITS{1'b1}} : j_sum[TQ_COST_BITS-1:0];
   end
 
   // best chroma mode and best candidate
@@ -455,7 +490,7 @@ module tq_inter_fin (
         inter_p_cidx <= fin_idx;
         inter_p_lbuf <= job_lbuf;
         inter_p_cbuf <= job_cbuf;
-        inter_p_nz   <= ftc[NZ_LUMA_W-1:0];
+        inter_p_nz   <= job_tc[NZ_LUMA_W-1:0];
         inter_p_c_nz <= fin_c_nz;
         inter_p_cbp  <= {fin_c_cbp, fin_l_cbp};
         inter_p_mv   <= job_mv;

@@ -127,7 +127,7 @@ module tq_inter_mvp (
     input [TQ_MVD_W-1:0] v;
     reg [TQ_MVD_W-1:0] neg;
     reg [TQ_MVD_W:0] k;
-    reg [3:0] lg;
+    reg [3:0] log2_k;
     integer i;
     begin
       neg = ~v + 1'b1;
@@ -136,11 +136,11 @@ module tq_inter_mvp (
       end else begin
         k = {neg, 1'b0} + 1'b1;
       end
-      lg = 4'd0;
+      log2_k = 4'd0;
       for (i = 1; i <= TQ_MVD_W; i = i + 1) begin
-        if (k[i]) lg = i[3:0];
+        if (k[i]) log2_k = i[3:0];
       end
-      mvd_cost = {1'b0, lg, 3'b100};
+      mvd_cost = {1'b0, log2_k, 3'b100};
     end
   endfunction
 
@@ -236,48 +236,53 @@ module tq_inter_mvp (
   // ---------------------------------------------------------------------------
   // Predictor
   // ---------------------------------------------------------------------------
-  reg [TQ_MVP_W+1:0] nb_a;
-  reg [TQ_MVP_W+1:0] nb_b;
-  reg [TQ_MVP_W+1:0] nb_c;
+  reg [TQ_MVP_W+1:0] neighbor_a;
+  reg [TQ_MVP_W+1:0] neighbor_b;
+  reg [TQ_MVP_W+1:0] neighbor_c;
   reg [TQ_MVP_W-1:0] mvp_comb;
   reg [         1:0] ref_count;
 
   always @(*) begin
-    nb_a = src_tab[src_a];
-    nb_b = src_tab[src_b];
-    nb_c = src_tab[src_c];
+    neighbor_a = src_tab[src_a];
+    neighbor_b = src_tab[src_b];
+    neighbor_c = src_tab[src_c];
 
     // an unavailable C falls back to D
-    if (!nb_c[TQ_MVP_W+1]) begin
-      nb_c = src_tab[src_d];
+    if (!neighbor_c[TQ_MVP_W+1]) begin
+      neighbor_c = src_tab[src_d];
     end
 
     // only A available: B and C copy it
-    if (!nb_b[TQ_MVP_W+1] && !nb_c[TQ_MVP_W+1] && nb_a[TQ_MVP_W+1]) begin
-      nb_b = nb_a;
-      nb_c = nb_a;
+    if (!neighbor_b[TQ_MVP_W+1] && !neighbor_c[TQ_MVP_W+1] && neighbor_a[TQ_MVP_W+1]) begin
+      neighbor_b = neighbor_a;
+      neighbor_c = neighbor_a;
     end
 
-    ref_count = {1'b0, nb_a[TQ_MVP_W]} + {1'b0, nb_b[TQ_MVP_W]} + {1'b0, nb_c[TQ_MVP_W]};
+    ref_count = {1'b0, neighbor_a[TQ_MVP_W]} + {1'b0, neighbor_b[TQ_MVP_W]} +
+        {1'b0, neighbor_c[TQ_MVP_W]};
 
     mvp_comb = {
-      median3(nb_a[TQ_MVP_W-1:TQ_MV_W], nb_b[TQ_MVP_W-1:TQ_MV_W], nb_c[TQ_MVP_W-1:TQ_MV_W]),
-      median3(nb_a[TQ_MV_W-1:0], nb_b[TQ_MV_W-1:0], nb_c[TQ_MV_W-1:0])
+      median3(
+        neighbor_a[TQ_MVP_W-1:TQ_MV_W],
+        neighbor_b[TQ_MVP_W-1:TQ_MV_W],
+        neighbor_c[TQ_MVP_W-1:TQ_MV_W]
+      ),
+      median3(neighbor_a[TQ_MV_W-1:0], neighbor_b[TQ_MV_W-1:0], neighbor_c[TQ_MV_W-1:0])
     };
     if (ref_count == 2'd1) begin
-      if (nb_a[TQ_MVP_W]) mvp_comb = nb_a[TQ_MVP_W-1:0];
-      if (nb_b[TQ_MVP_W]) mvp_comb = nb_b[TQ_MVP_W-1:0];
-      if (nb_c[TQ_MVP_W]) mvp_comb = nb_c[TQ_MVP_W-1:0];
+      if (neighbor_a[TQ_MVP_W]) mvp_comb = neighbor_a[TQ_MVP_W-1:0];
+      if (neighbor_b[TQ_MVP_W]) mvp_comb = neighbor_b[TQ_MVP_W-1:0];
+      if (neighbor_c[TQ_MVP_W]) mvp_comb = neighbor_c[TQ_MVP_W-1:0];
     end
 
     // directional rules of 16x8 and 8x16
     case ({
       shape, part
     })
-      {TQ_SHAPE_16X8, 2'd0} : if (nb_b[TQ_MVP_W]) mvp_comb = nb_b[TQ_MVP_W-1:0];
-      {TQ_SHAPE_16X8, 2'd1} : if (nb_a[TQ_MVP_W]) mvp_comb = nb_a[TQ_MVP_W-1:0];
-      {TQ_SHAPE_8X16, 2'd0} : if (nb_a[TQ_MVP_W]) mvp_comb = nb_a[TQ_MVP_W-1:0];
-      {TQ_SHAPE_8X16, 2'd1} : if (nb_c[TQ_MVP_W]) mvp_comb = nb_c[TQ_MVP_W-1:0];
+      {TQ_SHAPE_16X8, 2'd0} : if (neighbor_b[TQ_MVP_W]) mvp_comb = neighbor_b[TQ_MVP_W-1:0];
+      {TQ_SHAPE_16X8, 2'd1} : if (neighbor_a[TQ_MVP_W]) mvp_comb = neighbor_a[TQ_MVP_W-1:0];
+      {TQ_SHAPE_8X16, 2'd0} : if (neighbor_a[TQ_MVP_W]) mvp_comb = neighbor_a[TQ_MVP_W-1:0];
+      {TQ_SHAPE_8X16, 2'd1} : if (neighbor_c[TQ_MVP_W]) mvp_comb = neighbor_c[TQ_MVP_W-1:0];
       default: ;
     endcase
   end

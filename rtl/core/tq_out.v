@@ -61,6 +61,8 @@ module tq_out (
   localparam integer MK_DEPTH = 32;
   localparam integer MK_AW = 5;
   localparam [MK_AW:0] MK_HOLD = 6'd8;
+  localparam integer SKID_COUNT_W = 2;
+  localparam [SKID_COUNT_W-1:0] SKID_DEPTH = 2'd2;
 
   // record beats
   localparam [BEAT_W-1:0] RB_HDR = 6'd0;
@@ -126,14 +128,14 @@ module tq_out (
   output wire out_mk_hold;
 
   // streams
-  output reg m_rec_tvalid;
+  output wire m_rec_tvalid;
   input wire m_rec_tready;
-  output reg [TQ_REC_W-1:0] m_rec_tdata;
-  output reg m_rec_tlast;
-  output reg m_pix_tvalid;
+  output wire [TQ_REC_W-1:0] m_rec_tdata;
+  output wire m_rec_tlast;
+  output wire m_pix_tvalid;
   input wire m_pix_tready;
-  output reg [TQ_PIX_W-1:0] m_pix_tdata;
-  output reg m_pix_tlast;
+  output wire [TQ_PIX_W-1:0] m_pix_tdata;
+  output wire m_pix_tlast;
 
   // ---------------------------------------------------------------------------
   // Zigzag scan of a 4x4 block
@@ -224,7 +226,7 @@ module tq_out (
   reg [BEAT_W-1:0] rec_beat;
   reg [BEAT_W-1:0] pix_beat;
 
-  // An MB of the aborted picture is dropped when neither of its packets has raised TVALID
+  // An MB of the aborted picture is dropped while neither packet has issued a beat
   wire                abort_hit = regs_abort_valid && busy && !mk_item &&
       hdr[TQ_OH_STREAM_LSB+:TQ_STREAM_W] == regs_abort_stream &&
       hdr[TQ_OH_TAG_LSB+:TQ_TAG_W] == regs_abort_tag;
@@ -237,8 +239,8 @@ module tq_out (
   wire take = cost_h_valid && out_h_ready;
   wire [BEAT_W-1:0] rec_last_beat = mk_item ? {BEAT_W{1'b0}} : RB_LAST;
   wire [BEAT_W-1:0] pix_last_beat = mk_item ? {BEAT_W{1'b0}} : PB_LAST;
-  wire rec_load = rec_act && !s3_drop && (!m_rec_tvalid || m_rec_tready);
-  wire pix_load = pix_act && !s3_drop && (!m_pix_tvalid || m_pix_tready);
+  wire rec_issue;
+  wire pix_issue;
   wire rec_end = m_rec_tvalid && m_rec_tready && m_rec_tlast;
   wire pix_end = m_pix_tvalid && m_pix_tready && m_pix_tlast;
   wire both_sent = (rec_sent || rec_end) && (pix_sent || pix_end);
@@ -292,11 +294,11 @@ module tq_out (
         cbuf     <= cost_h_cbuf;
         i16      <= cost_h_i16;
       end else begin
-        if (rec_load) begin
+        if (rec_issue) begin
           rec_beat <= rec_beat + 1'b1;
           if (rec_beat == rec_last_beat) rec_act <= 1'b0;
         end
-        if (pix_load) begin
+        if (pix_issue) begin
           pix_beat <= pix_beat + 1'b1;
           if (pix_beat == pix_last_beat) pix_act <= 1'b0;
         end
@@ -339,8 +341,18 @@ module tq_out (
   end
 
   // ---------------------------------------------------------------------------
-  // Record beats
+  // Record read stage
   // ---------------------------------------------------------------------------
+  // rec_beat addresses the pool one beat ahead of the beat held in stage 1
+  reg                     rec_valid_p1;
+  reg                     rec_last_p1;
+  reg  [      BEAT_W-1:0] rec_beat_p1;
+  reg  [    TQ_REC_W-1:0] rec_pool_p1;
+  reg  [SKID_COUNT_W-1:0] rec_skid_count;
+  wire                    rec_push = rec_valid_p1 && rec_skid_count != SKID_DEPTH;
+
+  assign rec_issue = rec_act && !s3_drop && (!rec_valid_p1 || rec_push);
+
   wire [4:0] luma_beat = rec_beat[4:0] - RB_LUMA0[4:0];
   wire [3:0] chroma_beat = rec_beat[3:0] - RB_CHROMA0[3:0];
   wire ldc_half = (rec_beat != RB_LDC0);
@@ -356,52 +368,105 @@ module tq_out (
   wire [TQ_BLKLEV_W-1:0] luma_scan = zigzag(pool_rd_llev);
   wire [TQ_BLKLEV_W-1:0] chroma_scan = zigzag(pool_rd_clev);
   wire [TQ_BLKLEV_W-1:0] ldc_scan = zigzag(pool_rd_ldc);
-  reg  [   TQ_REC_W-1:0] rec_data;
+  reg  [   TQ_REC_W-1:0] rec_pool;
 
   always @(*) begin
-    if (rec_beat == RB_HDR) begin
-      rec_data = hdr;
-    end else if (rec_beat == RB_MODES) begin
-      rec_data = modes;
-    end else if (rec_beat == RB_NZ) begin
-      rec_data = nz;
-    end else if (rec_beat == RB_MV) begin
-      rec_data = mv;
-    end else if (rec_beat == RB_MVD) begin
-      rec_data = mvd;
-    end else if (rec_beat < RB_LUMA0) begin
-      rec_data = i16 ? ldc_scan[TQ_REC_W*ldc_half+:TQ_REC_W] : {TQ_REC_W{1'b0}};
+    if (rec_beat < RB_LUMA0) begin
+      rec_pool = i16 ? ldc_scan[TQ_REC_W*ldc_half+:TQ_REC_W] : {TQ_REC_W{1'b0}};
     end else if (rec_beat < RB_CDC) begin
-      rec_data = luma_scan[TQ_REC_W*luma_beat[0]+:TQ_REC_W];
+      rec_pool = luma_scan[TQ_REC_W*luma_beat[0]+:TQ_REC_W];
     end else if (rec_beat == RB_CDC) begin
-      rec_data = pool_rd_cdc;
+      rec_pool = pool_rd_cdc;
     end else begin
-      rec_data = chroma_scan[TQ_REC_W*chroma_beat[0]+:TQ_REC_W];
+      rec_pool = chroma_scan[TQ_REC_W*chroma_beat[0]+:TQ_REC_W];
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      m_rec_tvalid <= 1'b0;
-      m_rec_tlast  <= 1'b0;
-    end else if (rec_load) begin
-      m_rec_tvalid <= 1'b1;
-      m_rec_tlast  <= (rec_beat == rec_last_beat);
-    end else if (m_rec_tready) begin
-      m_rec_tvalid <= 1'b0;
-      m_rec_tlast  <= 1'b0;
+      rec_valid_p1 <= 1'b0;
+    end else if (rec_issue) begin
+      rec_valid_p1 <= 1'b1;
+    end else if (rec_push) begin
+      rec_valid_p1 <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
-    if (rec_load) begin
-      m_rec_tdata <= rec_data;
+    if (rec_issue) begin
+      rec_last_p1 <= (rec_beat == rec_last_beat);
+      rec_beat_p1 <= rec_beat;
+      rec_pool_p1 <= rec_pool;
     end
   end
 
   // ---------------------------------------------------------------------------
+  // Record beat assembly
+  // ---------------------------------------------------------------------------
+  reg [TQ_REC_W-1:0] rec_data;
+
+  always @(*) begin
+    if (rec_beat_p1 == RB_HDR) begin
+      rec_data = hdr;
+    end else if (rec_beat_p1 == RB_MODES) begin
+      rec_data = modes;
+    end else if (rec_beat_p1 == RB_NZ) begin
+      rec_data = nz;
+    end else if (rec_beat_p1 == RB_MV) begin
+      rec_data = mv;
+    end else if (rec_beat_p1 == RB_MVD) begin
+      rec_data = mvd;
+    end else begin
+      rec_data = rec_pool_p1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Record skid buffer
+  // ---------------------------------------------------------------------------
+  // Two entries, written on registered state only, so m_rec_tready drives just the
+  // read pointer, the count and the output select.
+  reg  [TQ_REC_W-1:0] rec_skid_data                          [0:SKID_DEPTH-1];
+  reg                 rec_skid_last                          [0:SKID_DEPTH-1];
+  reg                 rec_skid_wr;
+  reg                 rec_skid_rd;
+  wire                rec_pop = m_rec_tvalid && m_rec_tready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_skid_wr    <= 1'b0;
+      rec_skid_rd    <= 1'b0;
+      rec_skid_count <= {SKID_COUNT_W{1'b0}};
+    end else begin
+      if (rec_push) rec_skid_wr <= !rec_skid_wr;
+      if (rec_pop) rec_skid_rd <= !rec_skid_rd;
+      if (rec_push && !rec_pop) begin
+        rec_skid_count <= rec_skid_count + 1'b1;
+      end else if (rec_pop && !rec_push) begin
+        rec_skid_count <= rec_skid_count - 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rec_push) begin
+      rec_skid_data[rec_skid_wr] <= rec_data;
+      rec_skid_last[rec_skid_wr] <= rec_last_p1;
+    end
+  end
+
+  assign m_rec_tvalid = (rec_skid_count != {SKID_COUNT_W{1'b0}});
+  assign m_rec_tdata  = rec_skid_data[rec_skid_rd];
+  assign m_rec_tlast  = m_rec_tvalid && rec_skid_last[rec_skid_rd];
+
+  // ---------------------------------------------------------------------------
   // Pixel beats
   // ---------------------------------------------------------------------------
+  reg  [SKID_COUNT_W-1:0] pix_skid_count;
+  wire                    pix_push = pix_issue;
+
+  assign pix_issue = pix_act && !s3_drop && pix_skid_count != SKID_DEPTH;
+
   wire [3:0] prow_luma = pix_beat[3:0] - PB_LUMA0[3:0];
   wire [2:0] prow_chroma = pix_beat[2:0] - PB_CHROMA0[2:0];
   reg [TQ_PIX_W-1:0] pix_data;
@@ -421,23 +486,40 @@ module tq_out (
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Pixel skid buffer
+  // ---------------------------------------------------------------------------
+  reg  [TQ_PIX_W-1:0] pix_skid_data                          [0:SKID_DEPTH-1];
+  reg                 pix_skid_last                          [0:SKID_DEPTH-1];
+  reg                 pix_skid_wr;
+  reg                 pix_skid_rd;
+  wire                pix_pop = m_pix_tvalid && m_pix_tready;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      m_pix_tvalid <= 1'b0;
-      m_pix_tlast  <= 1'b0;
-    end else if (pix_load) begin
-      m_pix_tvalid <= 1'b1;
-      m_pix_tlast  <= (pix_beat == pix_last_beat);
-    end else if (m_pix_tready) begin
-      m_pix_tvalid <= 1'b0;
-      m_pix_tlast  <= 1'b0;
+      pix_skid_wr    <= 1'b0;
+      pix_skid_rd    <= 1'b0;
+      pix_skid_count <= {SKID_COUNT_W{1'b0}};
+    end else begin
+      if (pix_push) pix_skid_wr <= !pix_skid_wr;
+      if (pix_pop) pix_skid_rd <= !pix_skid_rd;
+      if (pix_push && !pix_pop) begin
+        pix_skid_count <= pix_skid_count + 1'b1;
+      end else if (pix_pop && !pix_push) begin
+        pix_skid_count <= pix_skid_count - 1'b1;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (pix_load) begin
-      m_pix_tdata <= pix_data;
+    if (pix_push) begin
+      pix_skid_data[pix_skid_wr] <= pix_data;
+      pix_skid_last[pix_skid_wr] <= (pix_beat == pix_last_beat);
     end
   end
+
+  assign m_pix_tvalid = (pix_skid_count != {SKID_COUNT_W{1'b0}});
+  assign m_pix_tdata  = pix_skid_data[pix_skid_rd];
+  assign m_pix_tlast  = m_pix_tvalid && pix_skid_last[pix_skid_rd];
 
 endmodule

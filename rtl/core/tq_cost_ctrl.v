@@ -1,0 +1,246 @@
+// =============================================================================
+// tq_cost_ctrl.v : stage-2 MB control and cycle count
+// =============================================================================
+
+module tq_cost_ctrl (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        pre_s2_valid,
+    input  wire        pre_s2_abort,
+    input  wire        nbr_wb_busy,
+    input  wire        ipred_ready,
+    input  wire        i16_done,
+    input  wire        i4_done,
+    input  wire        inter_done,
+    input  wire        out_h_ready,
+    input  wire [ 3:0] nbr_avail,
+    input  wire [15:0] ws_lambda,
+    input  wire [31:0] ws_modebits0,
+    output reg  [ 3:0] mb_state,
+    output wire        mb_setup,
+    output wire        st_add,
+    output wire        st_intra,
+    output wire        st_choose,
+    output wire        st_pick,
+    output reg         luma_go,
+    output reg         mb_abort,
+    output wire        abort_now,
+    output wire        drop_now,
+    output reg         cost_mb_start,
+    output reg         cost_mb_pick,
+    output reg         cost_mb_drop,
+    output reg         cost_wb_valid,
+    output reg         cost_h_valid,
+    output reg         cost_s2_release,
+    output reg         cost_s2_drop,
+    output reg         cost_perf_done,
+    output reg  [15:0] cost_perf_cycles,
+    output reg  [ 7:0] i16_list,
+    output reg  [ 2:0] i16_count,
+    output reg  [31:0] lr_mb_i4,
+    output reg  [15:0] mb_i16_bits
+);
+
+  `include "tq_defs.vh"
+
+  localparam integer I16_MODES = 4;
+  localparam integer COST_W = TQ_COST_BITS;
+  localparam integer LR_FULL_W = TQ_LAMBDA_BITS + TQ_RATE_BITS;
+  localparam integer MBI16_LSB = 24;
+  localparam integer MBI4_LSB = 16;
+
+
+  // MB states
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_START = 4'd1;
+  localparam [3:0] ST_READY = 4'd2;
+  localparam [3:0] ST_LUMA = 4'd3;
+  localparam [3:0] ST_WAIT = 4'd4;
+  localparam [3:0] ST_ADD = 4'd5;
+  localparam [3:0] ST_INTRA = 4'd6;
+  localparam [3:0] ST_CHOOSE = 4'd7;
+  localparam [3:0] ST_PICK = 4'd8;
+  localparam [3:0] ST_WB = 4'd9;
+  localparam [3:0] ST_HAND = 4'd10;
+  localparam [3:0] ST_RELEASE = 4'd11;
+  localparam [3:0] ST_GAP = 4'd12;
+
+  reg inter_seen;
+
+
+  // An aborted MB starts no further I16 mode, I4 block or inter candidate, lets the jobs in
+  // flight finish, is decided as usual to free the losing buffers, and then returns its
+  // winners instead of writing back and handing off.
+  assign abort_now = mb_abort || pre_s2_abort;
+  assign drop_now  = abort_now && (mb_state == ST_PICK || mb_state == ST_WB || mb_state == ST_HAND);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mb_state        <= ST_IDLE;
+      cost_mb_start   <= 1'b0;
+      luma_go         <= 1'b0;
+      cost_s2_release <= 1'b0;
+      cost_s2_drop    <= 1'b0;
+      cost_mb_drop    <= 1'b0;
+      mb_abort        <= 1'b0;
+      cost_wb_valid   <= 1'b0;
+      cost_h_valid    <= 1'b0;
+      cost_mb_pick    <= 1'b0;
+      cost_perf_done  <= 1'b0;
+      inter_seen      <= 1'b0;
+    end else begin
+      cost_mb_start   <= 1'b0;
+      luma_go         <= 1'b0;
+      cost_s2_release <= 1'b0;
+      cost_s2_drop    <= 1'b0;
+      cost_mb_drop    <= 1'b0;
+      cost_wb_valid   <= 1'b0;
+      cost_mb_pick    <= 1'b0;
+      cost_perf_done  <= 1'b0;
+      if (mb_state != ST_IDLE && mb_state != ST_START && inter_done) begin
+        inter_seen <= 1'b1;
+      end
+      if (mb_state != ST_IDLE && pre_s2_abort) begin
+        mb_abort <= 1'b1;
+      end
+      case (mb_state)
+        ST_IDLE: begin
+          // an MB aborted before it started leaves without touching the units
+          if (pre_s2_valid && pre_s2_abort) begin
+            cost_s2_release <= 1'b1;
+            cost_s2_drop    <= 1'b1;
+            mb_state        <= ST_RELEASE;
+          end else if (pre_s2_valid && !nbr_wb_busy) begin
+            cost_mb_start <= 1'b1;
+            inter_seen    <= 1'b0;
+            mb_abort      <= 1'b0;
+            mb_state      <= ST_START;
+          end
+        end
+        ST_START:   mb_state <= ST_READY;
+        ST_READY: begin
+          if (ipred_ready) begin
+            luma_go  <= 1'b1;
+            mb_state <= ST_LUMA;
+          end
+        end
+        ST_LUMA: begin
+          if (i16_done && i4_done) mb_state <= ST_WAIT;
+        end
+        ST_WAIT: begin
+          if (inter_seen || inter_done) mb_state <= ST_ADD;
+        end
+        ST_ADD:     mb_state <= ST_INTRA;
+        ST_INTRA:   mb_state <= ST_CHOOSE;
+        ST_CHOOSE: begin
+          cost_mb_pick   <= 1'b1;
+          cost_perf_done <= !abort_now;
+          mb_state       <= ST_PICK;
+        end
+        ST_PICK: begin
+          if (drop_now) begin
+            cost_mb_drop    <= 1'b1;
+            cost_s2_release <= 1'b1;
+            cost_s2_drop    <= 1'b1;
+            mb_state        <= ST_RELEASE;
+          end else begin
+            cost_wb_valid <= 1'b1;
+            mb_state      <= ST_WB;
+          end
+        end
+        // An abort after the write-back leaves the written context behind. No MB of the
+        // picture reads it, and the next picture starts in row 0.
+        ST_WB: begin
+          if (drop_now) begin
+            cost_mb_drop    <= 1'b1;
+            cost_s2_release <= 1'b1;
+            cost_s2_drop    <= 1'b1;
+            mb_state        <= ST_RELEASE;
+          end else begin
+            cost_h_valid <= 1'b1;
+            mb_state     <= ST_HAND;
+          end
+        end
+        ST_HAND: begin
+          if (drop_now) begin
+            cost_h_valid    <= 1'b0;
+            cost_mb_drop    <= 1'b1;
+            cost_s2_release <= 1'b1;
+            cost_s2_drop    <= 1'b1;
+            mb_state        <= ST_RELEASE;
+          end else if (out_h_ready) begin
+            cost_h_valid    <= 1'b0;
+            cost_s2_release <= 1'b1;
+            mb_state        <= ST_RELEASE;
+          end
+        end
+        // The slot ring sees the release at this edge, so pre_s2_valid is
+        // looked at again only one cycle later.
+        ST_RELEASE: mb_state <= ST_GAP;
+        default:    mb_state <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // Stage-2 cycle count
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cost_perf_cycles <= 16'd0;
+    end else if (cost_mb_start) begin
+      cost_perf_cycles <= 16'd1;
+    end else if (mb_state != ST_IDLE && mb_state != ST_PICK && mb_state != ST_WB &&
+                 mb_state != ST_HAND && mb_state != ST_RELEASE && mb_state != ST_GAP &&
+                 cost_perf_cycles != 16'hFFFF) begin
+      cost_perf_cycles <= cost_perf_cycles + 16'd1;
+    end
+  end
+
+  // ===========================================================================
+  // Per-MB setup
+  // ===========================================================================
+  wire                    avail_a = nbr_avail[TQ_AV_LEFT];
+  wire                    avail_b = nbr_avail[TQ_AV_TOP];
+  wire                    avail_d = nbr_avail[TQ_AV_TOPLEFT];
+
+  wire    [          3:0] i16_avail = {avail_a && avail_b && avail_d, 1'b1, avail_a, avail_b};
+  wire    [LR_FULL_W-1:0] lr_mb_full = ws_lambda * {8'd0, ws_modebits0[MBI4_LSB+:8]};
+
+  reg     [          7:0] list_next;
+  reg     [          2:0] list_fill;
+  integer                 m;
+
+  // Available I16 modes, packed in ascending order
+  always @(*) begin
+    list_next = {4{TQ_I16_DC}};
+    list_fill = 3'd0;
+    for (m = 0; m < I16_MODES; m = m + 1) begin
+      if (i16_avail[m]) begin
+        list_next[2*list_fill[1:0]+:2] = m[1:0];
+        list_fill = list_fill + 3'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mb_setup) begin
+      i16_list <= list_next;
+      i16_count <= list_fill;
+      lr_mb_i4 <= {
+        {(COST_W - LR_FULL_W + TQ_LR_SHIFT) {1'b0}}, lr_mb_full[LR_FULL_W-1:TQ_LR_SHIFT]
+      };
+      mb_i16_bits <= {8'd0, ws_modebits0[MBI16_LSB+:8]};
+    end
+  end
+
+  // Product bits below the shift and the I4 mode-bit fields are not used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = ^{lr_mb_full[TQ_LR_SHIFT-1:0], ws_modebits0[MBI4_LSB-1:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign mb_setup  = (mb_state == ST_START);
+  assign st_add    = (mb_state == ST_ADD);
+  assign st_intra  = (mb_state == ST_INTRA);
+  assign st_choose = (mb_state == ST_CHOOSE);
+  assign st_pick   = (mb_state == ST_PICK);
+
+endmodule
