@@ -5,6 +5,8 @@ rtl/core/tq_regs.v
 rtl/core/tq_regs_bank.v
 rtl/core/tq_regs_dq.v
 rtl/core/tq_regs_ws.v
+rtl/core/tq_regs_pic.v
+rtl/core/tq_pre_cand.v
 rtl/core/tq_pre.v
 rtl/core/tq_nbr.v
 rtl/core/tq_ipred.v
@@ -23,9 +25,11 @@ rtl/core/tq_cost_mb.v
 rtl/core/tq_cost_rate.v
 rtl/core/tq_cost_ssd.v
 rtl/core/tq_cost_token.v
+rtl/core/tq_cost_ctrl.v
 rtl/core/tq_inter.v
 rtl/core/tq_inter_mvp.v
 rtl/core/tq_inter_fin.v
+rtl/core/tq_inter_issue.v
 rtl/core/tq_pool.v
 rtl/core/tq_out.v
 rtl/core/tq_top.v

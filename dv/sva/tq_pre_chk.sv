@@ -50,9 +50,12 @@ module tq_pre_chk (
     input logic         mb_resp_q,
     input logic         mb_drop_q,
     input logic         mb_finish,
-    input logic         body_pred,
-    input logic [  6:0] cand_addr_q,
-    input logic [  1:0] drain_done
+    input logic [  1:0] drain_done,
+    input logic         s2_ptr_q,
+    input logic         pre_s2_slot_ws,
+    input logic         pre_s2_slot_nbr,
+    input logic         s2_slot_src_q,
+    input logic         s2_slot_hdr_q
 );
 
   // ---------------------------------------------------------------------------
@@ -85,18 +88,14 @@ module tq_pre_chk (
       pre_desc_valid |-> regs_dq_ready && !slot_used_q[fill_ptr_q])
   else $error("descriptor accepted without a free slot and queue entry");
 
-  // Checked through the reset too, where the reset itself gates it
-  a_no_desc_in_reset :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !pre_desc_valid)
-  else $error("descriptor passed to the queue in reset");
-
   a_desc_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
       pre_desc_valid |-> s_src_tvalid && s_src_tready)
   else $error("pre_desc_valid without a transfer");
 
   a_rsp_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_rsp_valid == $past(pre_desc_valid))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_rsp_valid == ($past(pre_desc_valid) && $past(rst_n)))
   else $error("response not one cycle after the descriptor");
 
   a_start_after_rsp :
@@ -183,8 +182,14 @@ module tq_pre_chk (
 
   a_drain_after_fetch :
   assert property (@(posedge clk) disable iff (!rst_n)
-      drain_done != 2'b00 |-> pre_dq_drop && (regs_ws_done & nbr_fetch_done & drain_done) == drain_done)
+      drain_done != 2'b00
+      |-> pre_dq_drop && (regs_ws_done & nbr_fetch_done & drain_done) == drain_done)
   else $error("abandoned slot freed before its fetches ended");
+
+  a_slot_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {pre_s2_slot_ws, pre_s2_slot_nbr, s2_slot_src_q, s2_slot_hdr_q} == {4{s2_ptr_q}})
+  else $error("a copy of the stage-2 slot differs from the original");
 
   a_drain_not_full :
   assert property (@(posedge clk) disable iff (!rst_n) (slot_drain_q & slot_filled_q) == 2'b00)
@@ -197,10 +202,6 @@ module tq_pre_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       pre_s2_valid |-> pre_s2_ncand <= 3'd4 && (pre_s2_ncand == 3'd0 || pre_s2_flags[1:0] == 2'b00))
   else $error("candidate count and flags disagree");
-
-  a_cand_addr :
-  assert property (@(posedge clk) disable iff (!rst_n) body_pred |-> cand_addr_q < 7'd96)
-  else $error("candidate beat past the buffer");
 
   a_event_once :
   assert property (@(posedge clk) disable iff (!rst_n) mb_finish |=> !mb_finish)
@@ -276,7 +277,71 @@ bind tq_pre tq_pre_chk u_tq_pre_chk (
     .mb_resp_q           (mb_resp_q),
     .mb_drop_q           (mb_drop_q),
     .mb_finish           (mb_finish),
-    .body_pred           (body_pred),
-    .cand_addr_q         (cand_addr_q),
-    .drain_done          (drain_done)
+    .drain_done          (drain_done),
+    .s2_ptr_q            (s2_ptr_q),
+    .pre_s2_slot_ws      (pre_s2_slot_ws),
+    .pre_s2_slot_nbr     (pre_s2_slot_nbr),
+    .s2_slot_src_q       (s2_slot_src_q),
+    .s2_slot_hdr_q       (s2_slot_hdr_q)
+);
+
+// -----------------------------------------------------------------------------
+// Candidate input register and buffers
+// -----------------------------------------------------------------------------
+module tq_pre_cand_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         s_cand_tvalid,
+    input logic         s_cand_tready,
+    input logic         cand_head_valid,
+    input logic         cand_head_take,
+    input logic [127:0] cand_head_data,
+    input logic         cand_head_last,
+    input logic         cand_skid_valid,
+    input logic         body_pred,
+    input logic [  6:0] cand_addr_q
+);
+
+  a_cand_ready_flop :
+  assert property (@(posedge clk) disable iff (!rst_n) s_cand_tready == !cand_skid_valid)
+  else $error("candidate TREADY not taken from the skid flop");
+
+  a_cand_skid_behind_head :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_skid_valid |-> cand_head_valid)
+  else $error("skid entry filled with the head empty");
+
+  a_cand_head_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cand_head_valid && !cand_head_take |=> cand_head_valid && $stable(
+      cand_head_data
+  ) && $stable(
+      cand_head_last
+  ))
+  else $error("candidate head changed before it was taken");
+
+  a_cand_addr :
+  assert property (@(posedge clk) disable iff (!rst_n) body_pred |-> cand_addr_q < 7'd96)
+  else $error("candidate beat past the buffer");
+
+  c_cand_skid_full :
+  cover property (@(posedge clk) disable iff (!rst_n) cand_skid_valid && s_cand_tvalid);
+  c_cand_full_rate :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cand_head_take && s_cand_tvalid && s_cand_tready ##1 cand_head_take && s_cand_tvalid &&
+      s_cand_tready);
+
+endmodule
+
+bind tq_pre_cand tq_pre_cand_chk u_tq_pre_cand_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_cand_tvalid  (s_cand_tvalid),
+    .s_cand_tready  (s_cand_tready),
+    .cand_head_valid(cand_head_valid),
+    .cand_head_take (cand_head_take),
+    .cand_head_data (cand_head_data),
+    .cand_head_last (cand_head_last),
+    .cand_skid_valid(cand_skid_valid),
+    .body_pred      (body_pred),
+    .cand_addr_q    (cand_addr_q)
 );

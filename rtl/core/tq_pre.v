@@ -61,6 +61,8 @@ module tq_pre (
     input  wire [  1:0] nbr_fetch_done,
     output wire         pre_s2_valid,
     output wire         pre_s2_slot,
+    output wire         pre_s2_slot_ws,
+    output wire         pre_s2_slot_nbr,
     output wire [  1:0] pre_s2_qid,
     output wire [  2:0] pre_s2_ncand,
     output wire [  6:0] pre_s2_flags,
@@ -100,31 +102,18 @@ module tq_pre (
   localparam integer CHROMA_BLOCKS = 8;
   localparam integer ROW_W = 4 * TQ_PIX_BITS;  // one row of a 4x4 block
   localparam integer PIX_BEATS = TQ_SRC_BEATS - 1;  // 48
-  localparam integer PRED_BEATS = TQ_CAND_BEATS - 1;  // 24
-  localparam integer CAND_DEPTH = TQ_MAX_CANDS * PRED_BEATS;  // 96
-  localparam integer CAND_AW = 7;
+  localparam integer BEAT_W = 6;
   localparam integer COUNT_W = 3;
+  localparam integer QID_W = 2;
   localparam [6:0] ROW_STEP = ROW_W[6:0];
-  localparam integer HDR_W = 4 * TQ_MVP_W + 2;  // {mvs, shape}
-  localparam integer HDR_MV_W = 4 * TQ_MVP_W;
 
-  localparam [5:0] LAST_PIX = PIX_BEATS[5:0] - 6'd1;
-  localparam [4:0] LAST_PRED = PRED_BEATS[4:0];
+  localparam [BEAT_W-1:0] LAST_PIX = PIX_BEATS[BEAT_W-1:0] - 1'b1;
 
   localparam [2:0] SRC_DESC = 3'd0;
   localparam [2:0] SRC_PIX = 3'd1;
   localparam [2:0] SRC_SKIP = 3'd2;
   localparam [2:0] SRC_WAIT = 3'd3;
   localparam [2:0] SRC_DISCARD = 3'd4;
-
-  localparam [2:0] CAND_IDLE = 3'd0;
-  localparam [2:0] CAND_HEAD = 3'd1;
-  localparam [2:0] CAND_BODY = 3'd2;
-  localparam [2:0] CAND_STALE = 3'd3;
-  localparam [2:0] CAND_FLUSH = 3'd4;
-  localparam [2:0] CAND_DISCARD = 3'd5;
-
-  localparam [2:0] MAX_CANDS = TQ_MAX_CANDS[2:0];
 
   integer i;
 
@@ -136,42 +125,37 @@ module tq_pre (
   reg [SLOTS-1:0] slot_drain_q;  // abandoned, waiting for the fetches
   reg fill_ptr_q;
   reg s2_ptr_q;
-  reg [1:0] slot_qid_q[0:SLOTS-1];
-  reg [2:0] slot_ncand_q[0:SLOTS-1];
+  reg s2_slot_ws_q;
+  reg s2_slot_nbr_q;
+  reg s2_slot_src_q;
+  reg s2_slot_hdr_q;
+  reg [QID_W-1:0] slot_qid_q[0:SLOTS-1];
+  reg [COUNT_W-1:0] slot_ncand_q[0:SLOTS-1];
   reg [TQ_FLAG_W-1:0] slot_flags_q[0:SLOTS-1];
-  reg [2:0] slot_stream_q[0:SLOTS-1];
-  reg [3:0] slot_tag_q[0:SLOTS-1];
+  reg [TQ_STREAM_W-1:0] slot_stream_q[0:SLOTS-1];
+  reg [TQ_TAG_W-1:0] slot_tag_q[0:SLOTS-1];
   reg [SLOTS-1:0] slot_abort_q;
 
   // ---------------------------------------------------------------------------
   // MB being filled
   // ---------------------------------------------------------------------------
   reg [2:0] src_state_q;
-  reg [5:0] beat_q;
+  reg [BEAT_W-1:0] beat_q;
   reg mb_resp_q;
   reg mb_drop_q;
   reg mb_bad_q;
   reg mb_started_q;
   reg mb_abort_q;
   reg mb_in_order_q;
-  reg [2:0] mb_req_stream_q;
-  reg [3:0] mb_req_tag_q;
-  reg [1:0] mb_qid_q;
-  reg [2:0] mb_stream_q;
-  reg [3:0] mb_tag_q;
-  reg [7:0] mb_x_q;
-  reg [7:0] mb_y_q;
+  reg [TQ_STREAM_W-1:0] mb_req_stream_q;
+  reg [TQ_TAG_W-1:0] mb_req_tag_q;
+  reg [QID_W-1:0] mb_qid_q;
+  reg [TQ_STREAM_W-1:0] mb_stream_q;
+  reg [TQ_TAG_W-1:0] mb_tag_q;
+  reg [TQ_MBX_W-1:0] mb_x_q;
+  reg [TQ_MBY_W-1:0] mb_y_q;
   reg mb_slice_q;
   reg mb_ptype_q;
-  reg [2:0] mb_ncand_q;
-  reg [TQ_FLAG_W-1:0] mb_flags_q;
-
-  reg [2:0] cand_state_q;
-  reg [2:0] cand_count_q;
-  reg [1:0] cand_idx_q;
-  reg [4:0] cand_beat_q;
-  reg [CAND_AW-1:0] cand_addr_q;
-  reg cand_need_q;
 
   // ---------------------------------------------------------------------------
   // Aborted pictures and the current picture of the source stream
@@ -210,10 +194,11 @@ module tq_pre (
   wire desc_bad = ~desc_origin & ~(desc_same_pic & desc_in_order);
   wire cur_open = cur_valid_q & cur_checked_q & ~cur_done_q;
 
-  // Gated with the reset as well, so that no descriptor reaches the queue while in reset. A
-  // picture start waits while the abort markers back up, which bounds the marker queue.
-  wire desc_room = ~slot_used_q[fill_ptr_q] & regs_dq_ready & ~(desc_origin & out_mk_hold);
-  wire desc_ready = rst_n & (src_state_q == SRC_DESC) & (desc_aborted | desc_room);
+  // The ready of a descriptor beat looks at no field of the beat, to keep TDATA off TREADY.
+  // Every descriptor waits for a slot and a queue entry, even one that is discarded, and
+  // every descriptor waits while the abort markers back up, which bounds the marker queue.
+  wire desc_ready = (src_state_q == SRC_DESC) & ~slot_used_q[fill_ptr_q] & regs_dq_ready &
+      ~out_mk_hold;
 
   // An internal abort request stops the source for the cycle or two regs takes to accept it
   assign s_src_tready = ~req_valid_q & (desc_ready | (src_state_q == SRC_PIX) |
@@ -250,56 +235,57 @@ module tq_pre (
   wire mb_aborted = mb_abort_q | abort_mb_now;
 
   // ---------------------------------------------------------------------------
-  // Candidate pairing
+  // Candidate input, pairing and buffers
   // ---------------------------------------------------------------------------
-  wire [2:0] group_stream = s_cand_tdata[TQ_GH_STREAM_LSB+:TQ_STREAM_W];
-  wire [3:0] group_tag = s_cand_tdata[TQ_GH_TAG_LSB+:TQ_TAG_W];
-  wire [7:0] group_x = s_cand_tdata[TQ_GH_MBX_LSB+:TQ_MBX_W];
-  wire [7:0] group_y = s_cand_tdata[TQ_GH_MBY_LSB+:TQ_MBY_W];
-  wire [2:0] group_count = s_cand_tdata[TQ_GH_COUNT_LSB+:COUNT_W];
+  reg [TQ_STREAMS*TQ_TAG_W-1:0] ab_tags;
+  wire cand_idle;
+  wire [COUNT_W-1:0] mb_ncand;
+  wire [TQ_FLAG_W-1:0] mb_flags;
+  wire bind_ignored;
+  wire missing;
+  wire framing;
 
-  wire [3:0] group_latest = regs_last_tag[{group_stream, 2'b00}+:TQ_TAG_W];
-  wire [3:0] group_age = group_latest - group_tag;
-  wire group_same_pic = (group_stream == mb_stream_q) & (group_tag == mb_tag_q);
-  wire group_names_mb = group_same_pic & (group_x == mb_x_q) & (group_y == mb_y_q);
-  wire group_before = (group_y < mb_y_q) | ((group_y == mb_y_q) & (group_x < mb_x_q));
-  wire group_old_pic = regs_tag_valid[group_stream] & ~group_age[TQ_TAG_W-1];
-  wire group_aborted = ab_valid_q[group_stream] & (ab_tag_q[group_stream] == group_tag);
-  wire group_stale = group_aborted | (group_same_pic ? group_before : group_old_pic);
+  always @(*) begin
+    for (i = 0; i < TQ_STREAMS; i = i + 1) begin
+      ab_tags[i*TQ_TAG_W+:TQ_TAG_W] = ab_tag_q[i];
+    end
+  end
 
-  // An aborted MB gives up its pairing, and groups of aborted pictures are taken between MBs
-  wire at_head = (cand_state_q == CAND_HEAD) & s_cand_tvalid & ~mb_abort_q;
-  wire cand_next = resp_take | cand_need_q;
-  wire idle_discard = (cand_state_q == CAND_IDLE) & ~cand_next & s_cand_tvalid & group_aborted;
-  wire head_bind = at_head & group_names_mb;
-  wire head_stale = at_head & ~group_names_mb & group_stale;
-  wire head_missing = at_head & ~group_names_mb & ~group_stale;
+  tq_pre_cand u_cand (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_cand_tvalid  (s_cand_tvalid),
+      .s_cand_tready  (s_cand_tready),
+      .s_cand_tdata   (s_cand_tdata),
+      .s_cand_tlast   (s_cand_tlast),
+      .regs_last_tag  (regs_last_tag),
+      .regs_tag_valid (regs_tag_valid),
+      .abort_valid    (ab_valid_q),
+      .abort_tags     (ab_tags),
+      .desc_take      (desc_take),
+      .resp_take      (resp_take),
+      .mb_stream      (mb_stream_q),
+      .mb_tag         (mb_tag_q),
+      .mb_x           (mb_x_q),
+      .mb_y           (mb_y_q),
+      .mb_started     (mb_started_q),
+      .mb_ptype       (mb_ptype_q),
+      .mb_abort       (mb_abort_q),
+      .cand_idle      (cand_idle),
+      .cand_ncand     (mb_ncand),
+      .cand_flags     (mb_flags),
+      .ev_ignored     (bind_ignored),
+      .ev_missing     (missing),
+      .ev_framing     (framing),
+      .fill_slot      (fill_ptr_q),
+      .s2_slot        (s2_slot_hdr_q),
+      .pre_s2_cand_hdr(pre_s2_cand_hdr),
+      .inter_cand_rd  (inter_cand_rd),
+      .inter_cand_idx (inter_cand_idx),
+      .inter_cand_beat(inter_cand_beat),
+      .pre_cand_data  (pre_cand_data)
+  );
 
-  // Bound header outcomes, none for a dropped MB whose group is only discarded
-  wire bind_p = head_bind & mb_started_q & mb_ptype_q;
-  wire bind_i = head_bind & mb_started_q & ~mb_ptype_q;
-  wire missing = head_missing & mb_started_q;
-  wire bind_empty = (group_count == 3'd0) & s_cand_tlast;
-  wire bind_body = bind_p & (group_count != 3'd0) & (group_count <= MAX_CANDS) & ~s_cand_tlast;
-  wire bind_bad_p = bind_p & ~bind_body & ~bind_empty;
-  wire bind_ignored = bind_i & ~bind_empty;
-
-  // Candidate body
-  wire body_take = (cand_state_q == CAND_BODY) & s_cand_tvalid;
-  wire body_pred = body_take & (cand_beat_q != 5'd0);
-  wire body_end = (cand_idx_q == cand_count_q[1:0] - 2'd1) & (cand_beat_q == LAST_PRED);
-  wire body_early = body_take & s_cand_tlast & ~body_end;
-  wire body_unclosed = body_take & ~s_cand_tlast & body_end;
-  wire body_done = body_take & s_cand_tlast & body_end;
-
-  wire skip_take = s_cand_tvalid & ((cand_state_q == CAND_STALE) | (cand_state_q == CAND_FLUSH) |
-      (cand_state_q == CAND_DISCARD));
-
-  assign s_cand_tready = head_bind | head_stale | idle_discard | (cand_state_q == CAND_BODY) |
-      (cand_state_q == CAND_STALE) | (cand_state_q == CAND_FLUSH) |
-      (cand_state_q == CAND_DISCARD);
-
-  wire framing = bind_bad_p | body_early | body_unclosed;
 
   // ---------------------------------------------------------------------------
   // MB completion
@@ -311,8 +297,8 @@ module tq_pre (
   wire s2_drop = cost_s2_release & cost_s2_drop;
   wire [SLOTS-1:0] drain_done = slot_drain_q & regs_ws_done & nbr_fetch_done & ~slot_restart &
       {SLOTS{~s2_drop}};
-  wire             mb_finish = (src_state_q == SRC_WAIT) & mb_resp_q & (cand_state_q == CAND_IDLE) &
-      ~cand_need_q & ~(|drain_done) & ~s2_drop & ~req_valid_q;
+  wire mb_finish = (src_state_q == SRC_WAIT) & mb_resp_q & cand_idle & ~(|drain_done) &
+      ~s2_drop & ~req_valid_q;
 
   // A malformed packet aborts the picture when it ends
   wire mal_length = mb_finish & mb_bad_q;
@@ -435,105 +421,6 @@ module tq_pre (
   assign pre_s1_height = s1_height_q;
 
   // ---------------------------------------------------------------------------
-  // Candidate state
-  // ---------------------------------------------------------------------------
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cand_state_q <= CAND_IDLE;
-      cand_count_q <= 3'd0;
-      cand_idx_q   <= 2'd0;
-      cand_beat_q  <= 5'd0;
-      cand_addr_q  <= {CAND_AW{1'b0}};
-      mb_ncand_q   <= 3'd0;
-      mb_flags_q   <= {TQ_FLAG_W{1'b0}};
-      cand_need_q  <= 1'b0;
-    end else begin
-      if (resp_take & (cand_state_q != CAND_IDLE)) begin
-        cand_need_q <= 1'b1;
-      end
-      if (desc_take) begin
-        mb_ncand_q <= 3'd0;
-        mb_flags_q <= {TQ_FLAG_W{1'b0}};
-      end
-
-      case (cand_state_q)
-        CAND_IDLE: begin
-          if (cand_next) begin
-            cand_state_q <= CAND_HEAD;
-            cand_need_q  <= 1'b0;
-          end else if (idle_discard & ~s_cand_tlast) begin
-            cand_state_q <= CAND_DISCARD;
-          end
-        end
-        CAND_HEAD: begin
-          if (mb_abort_q) begin
-            cand_state_q <= CAND_IDLE;
-          end else if (head_missing) begin
-            cand_state_q               <= CAND_IDLE;
-            mb_flags_q[TQ_FLAG_NOCAND] <= 1'b1;
-          end else if (head_stale) begin
-            cand_state_q <= s_cand_tlast ? CAND_HEAD : CAND_STALE;
-          end else if (head_bind) begin
-            cand_count_q <= group_count;
-            cand_idx_q   <= 2'd0;
-            cand_beat_q  <= 5'd0;
-            cand_addr_q  <= {CAND_AW{1'b0}};
-            if (bind_body) begin
-              cand_state_q <= CAND_BODY;
-            end else begin
-              cand_state_q <= s_cand_tlast ? CAND_IDLE : CAND_FLUSH;
-            end
-            if (bind_bad_p) begin
-              mb_flags_q[TQ_FLAG_NOCAND] <= 1'b1;
-            end
-            if (bind_ignored) begin
-              mb_flags_q[TQ_FLAG_IGNORED] <= 1'b1;
-            end
-          end
-        end
-        CAND_BODY: begin
-          if (body_take) begin
-            if (body_pred) begin
-              cand_addr_q <= cand_addr_q + 1'b1;
-            end
-            if (cand_beat_q == LAST_PRED) begin
-              cand_beat_q <= 5'd0;
-              cand_idx_q  <= cand_idx_q + 2'd1;
-            end else begin
-              cand_beat_q <= cand_beat_q + 5'd1;
-            end
-            if (body_done) begin
-              cand_state_q <= CAND_IDLE;
-              mb_ncand_q   <= cand_count_q;
-            end else if (body_early) begin
-              cand_state_q               <= CAND_IDLE;
-              mb_flags_q[TQ_FLAG_NOCAND] <= 1'b1;
-            end else if (body_unclosed) begin
-              cand_state_q               <= CAND_FLUSH;
-              mb_flags_q[TQ_FLAG_NOCAND] <= 1'b1;
-            end
-          end
-        end
-        CAND_STALE: begin
-          if (skip_take & s_cand_tlast) begin
-            cand_state_q <= CAND_HEAD;
-          end
-        end
-        CAND_DISCARD: begin
-          if (skip_take & s_cand_tlast) begin
-            cand_state_q <= CAND_IDLE;
-          end
-        end
-        default: begin
-          if (skip_take & s_cand_tlast) begin
-            cand_state_q <= CAND_IDLE;
-          end
-        end
-      endcase
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Ring bookkeeping
   // ---------------------------------------------------------------------------
   always @(posedge clk or negedge rst_n) begin
@@ -569,8 +456,8 @@ module tq_pre (
         if (mb_good) begin
           slot_filled_q[fill_ptr_q] <= 1'b1;
           slot_qid_q[fill_ptr_q]    <= mb_qid_q;
-          slot_ncand_q[fill_ptr_q]  <= mb_ncand_q;
-          slot_flags_q[fill_ptr_q]  <= mb_flags_q;
+          slot_ncand_q[fill_ptr_q]  <= mb_ncand;
+          slot_flags_q[fill_ptr_q]  <= mb_flags;
           slot_stream_q[fill_ptr_q] <= mb_stream_q;
           slot_tag_q[fill_ptr_q]    <= mb_tag_q;
           slot_abort_q[fill_ptr_q]  <= 1'b0;
@@ -596,7 +483,26 @@ module tq_pre (
     end
   end
 
+  // Stage-2 slot copies
+  // Each wide consumer of the stage-2 slot gets a flop of its own, loaded with s2_ptr_q, to
+  // split a fan-out of several thousand mux selects. Synthesis must keep them apart.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_slot_ws_q  <= 1'b0;
+      s2_slot_nbr_q <= 1'b0;
+      s2_slot_src_q <= 1'b0;
+      s2_slot_hdr_q <= 1'b0;
+    end else if (cost_s2_release) begin
+      s2_slot_ws_q  <= ~s2_slot_ws_q;
+      s2_slot_nbr_q <= ~s2_slot_nbr_q;
+      s2_slot_src_q <= ~s2_slot_src_q;
+      s2_slot_hdr_q <= ~s2_slot_hdr_q;
+    end
+  end
+
   assign pre_s2_slot = s2_ptr_q;
+  assign pre_s2_slot_ws = s2_slot_ws_q;
+  assign pre_s2_slot_nbr = s2_slot_nbr_q;
   assign pre_s2_valid = slot_filled_q[s2_ptr_q] & regs_ws_done[s2_ptr_q] & nbr_fetch_done[s2_ptr_q];
   assign pre_s2_qid = slot_qid_q[s2_ptr_q];
   assign pre_s2_ncand = slot_ncand_q[s2_ptr_q];
@@ -619,6 +525,9 @@ module tq_pre (
       (mb_tag_q == cur_tag_q);
   wire       cur_abort = regs_abort_valid & (regs_abort_stream == cur_stream_q) &
       (regs_abort_tag == cur_tag_q);
+  wire [3:0] abort_latest_tag = regs_last_tag[{regs_abort_stream, 2'b00}+:TQ_TAG_W];
+  wire       abort_latest = regs_abort_valid & regs_tag_valid[regs_abort_stream] &
+      (abort_latest_tag == regs_abort_tag);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -641,7 +550,9 @@ module tq_pre (
       if (desc_take & desc_origin) begin
         ab_valid_q[desc_stream] <= 1'b0;
       end
-      if (regs_abort_valid) begin
+      // Only the stream's latest picture can still send MBs, because an older one has fully
+      // entered. Recording the abort of an older picture would forget the latest one.
+      if (abort_latest) begin
         ab_valid_q[regs_abort_stream] <= 1'b1;
         ab_tag_q[regs_abort_stream]   <= regs_abort_tag;
       end
@@ -767,66 +678,7 @@ module tq_pre (
   wire [TQ_BLK_W-1:0] src_x0 = inter_src_blk[4] ? chroma0_q[x_chroma] : luma0_q[x_luma];
   wire [TQ_BLK_W-1:0] src_x1 = inter_src_blk[4] ? chroma1_q[x_chroma] : luma1_q[x_luma];
 
-  assign pre_src_l = s2_ptr_q ? src_l1 : src_l0;
-  assign pre_src_x = s2_ptr_q ? src_x1 : src_x0;
-
-  // ---------------------------------------------------------------------------
-  // Candidate headers and prediction buffers
-  // ---------------------------------------------------------------------------
-  reg [HDR_W-1:0] hdr_q[0:2*TQ_MAX_CANDS-1];
-
-  always @(posedge clk) begin
-    if (body_take & (cand_beat_q == 5'd0)) begin
-      hdr_q[{
-        fill_ptr_q, cand_idx_q
-      }] <= {
-        s_cand_tdata[TQ_CH_MV_LSB+:HDR_MV_W], s_cand_tdata[TQ_CH_SHAPE_LSB+:2]
-      };
-    end
-  end
-
-  assign pre_s2_cand_hdr = {
-    hdr_q[{s2_ptr_q, 2'd3}],
-    hdr_q[{s2_ptr_q, 2'd2}],
-    hdr_q[{s2_ptr_q, 2'd1}],
-    hdr_q[{s2_ptr_q, 2'd0}]
-  };
-
-  wire [CAND_AW-1:0] rd_addr = {1'b0, inter_cand_idx, 4'b0000} + {2'b00, inter_cand_idx, 3'b000} +
-      {2'b00, inter_cand_beat};
-  reg rd_slot_q;
-  wire [TQ_CAND_W-1:0] cand_rdata[0:SLOTS-1];
-
-  genvar s;
-  generate
-    for (s = 0; s < SLOTS; s = s + 1) begin : g_cand
-      localparam [0:0] SLOT = s;
-      wire wr_en = body_pred & (fill_ptr_q == SLOT);
-      wire rd_en = inter_cand_rd & (s2_ptr_q == SLOT) & ~wr_en;
-
-      tq_ram_sp #(
-          .DEPTH (CAND_DEPTH),
-          .WIDTH (TQ_CAND_W),
-          .ADDR_W(CAND_AW)
-      ) u_cand_ram (
-          .clk  (clk),
-          .en   (wr_en | rd_en),
-          .we   (wr_en),
-          .addr (wr_en ? cand_addr_q : rd_addr),
-          .wdata(s_cand_tdata),
-          .rdata(cand_rdata[s])
-      );
-    end
-  endgenerate
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_slot_q <= 1'b0;
-    end else if (inter_cand_rd) begin
-      rd_slot_q <= s2_ptr_q;
-    end
-  end
-
-  assign pre_cand_data = cand_rdata[rd_slot_q];
+  assign pre_src_l = s2_slot_src_q ? src_l1 : src_l0;
+  assign pre_src_x = s2_slot_src_q ? src_x1 : src_x0;
 
 endmodule

@@ -120,6 +120,7 @@ module tq_regs (
   localparam integer SE_MB_DROPPED = 1;
   localparam integer SE_COMMIT_IGNORED = 2;
   localparam integer SE_W = 3;
+  localparam integer ABORT_STREAM_LSB = 0;
   localparam integer ABORT_TAG_LSB = 4;
   localparam integer BANK_REGS = TQ_B_THR2 / 4 + 1;
   localparam [3:0] STROBES_ALL = 4'hF;
@@ -172,12 +173,8 @@ module tq_regs (
   reg [TQ_GEN_W-1:0] gen_q[0:TQ_STREAMS-1];
   reg [TQ_TAG_W-1:0] last_tag_q[0:TQ_STREAMS-1];
   reg [TQ_STREAMS-1:0] tag_valid_q;
-  reg [TQ_STREAMS-1:0] cur_open_q;
-  reg [TQ_TAG_W-1:0] cur_tag_q[0:TQ_STREAMS-1];
-  reg [TQ_STREAMS-1:0] prev_open_q;
-  reg [TQ_TAG_W-1:0] prev_tag_q[0:TQ_STREAMS-1];
   reg [SE_W-1:0] s_err_q[0:TQ_STREAMS-1];
-  wire [TQ_STREAMS-1:0] pic_open = cur_open_q | prev_open_q;
+  wire [TQ_STREAMS-1:0] pic_open;
 
   wire [15:0] bank_ref;
   wire [3:0] dq_valid;
@@ -447,43 +444,18 @@ module tq_regs (
   assign regs_rsp_ptype  = rsp_ptype_q;
 
   // ---------------------------------------------------------------------------
-  // Commit, generation, enable and picture state
+  // Commit, generation and enable
   // ---------------------------------------------------------------------------
-  // A malformed-source abort from stage 1 waits while an ABORT write completes
-  wire abort_write = write_done && hit_abort;
-  wire abort_internal = pre_abort_valid && !abort_write;
-  wire [2:0] abort_stream = abort_write ? pwdata[2:0] : pre_abort_stream;
-  wire [3:0] abort_tag = abort_write ? pwdata[ABORT_TAG_LSB+:TQ_TAG_W] : pre_abort_tag;
-  wire abort_cur = cur_open_q[abort_stream] && cur_tag_q[abort_stream] == abort_tag;
-  wire abort_prev = prev_open_q[abort_stream] && prev_tag_q[abort_stream] == abort_tag;
-  wire abort_accept = (abort_write || abort_internal) && (abort_cur || abort_prev);
-  wire abort_ignored = abort_write && !(abort_cur || abort_prev);
-
-  assign regs_abort_ack = abort_internal;
   wire commit_write = write_done && hit_s_commit && pwdata[0];
   wire commit_ignored = commit_write && pending_q[addr_stream];
-
-  // the last MB leaving, or an abort, closes its picture
+  wire abort_ignored;
   reg [TQ_STREAMS-1:0] start_vec;
-  reg [TQ_STREAMS-1:0] close_cur;
-  reg [TQ_STREAMS-1:0] close_prev;
-  reg drop_prev;
-  reg retire_prev;
+  reg [TQ_STREAMS*TQ_GEN_W-1:0] stream_gens;
 
   always @(*) begin
     for (s = 0; s < TQ_STREAMS; s = s + 1) begin
       start_vec[s] = pre_desc_valid && desc_start && desc_stream == s[2:0];
-      drop_prev = pre_dq_drop && drop_last && drop_stream == s[2:0] && prev_open_q[s] &&
-          drop_tag == prev_tag_q[s];
-      retire_prev = out_dq_retire && retire_last && retire_stream == s[2:0] && prev_open_q[s] &&
-          retire_tag == prev_tag_q[s];
-      close_prev[s] = drop_prev || retire_prev ||
-          (abort_accept && abort_stream == s[2:0] && abort_prev);
-      close_cur[s] = (abort_accept && abort_stream == s[2:0] && abort_cur) ||
-          (!drop_prev && pre_dq_drop && drop_last && drop_stream == s[2:0] &&
-           drop_tag == cur_tag_q[s]) ||
-          (!retire_prev && out_dq_retire && retire_last && retire_stream == s[2:0] &&
-           retire_tag == cur_tag_q[s]);
+      stream_gens[s*TQ_GEN_W+:TQ_GEN_W] = gen_q[s];
     end
   end
 
@@ -495,13 +467,9 @@ module tq_regs (
       enable_q       <= {TQ_STREAMS{1'b0}};
       enabled_q      <= {TQ_STREAMS{1'b0}};
       tag_valid_q    <= {TQ_STREAMS{1'b0}};
-      cur_open_q     <= {TQ_STREAMS{1'b0}};
-      prev_open_q    <= {TQ_STREAMS{1'b0}};
       for (s = 0; s < TQ_STREAMS; s = s + 1) begin
         gen_q[s]      <= {TQ_GEN_W{1'b0}};
         last_tag_q[s] <= {TQ_TAG_W{1'b0}};
-        cur_tag_q[s]  <= {TQ_TAG_W{1'b0}};
-        prev_tag_q[s] <= {TQ_TAG_W{1'b0}};
       end
     end else begin
       for (s = 0; s < TQ_STREAMS; s = s + 1) begin
@@ -523,24 +491,42 @@ module tq_regs (
         if (write_done && hit_s_ctrl && addr_stream == s[2:0]) begin
           enable_q[s] <= pwdata[0];
         end
-
-        // a started picture moves the open one to the previous record
-        if (start_vec[s] && !desc_drop) begin
-          cur_open_q[s]  <= 1'b1;
-          cur_tag_q[s]   <= pre_desc_tag;
-          prev_open_q[s] <= cur_open_q[s] && !close_cur[s];
-          prev_tag_q[s]  <= cur_tag_q[s];
-        end else begin
-          if (close_cur[s]) begin
-            cur_open_q[s] <= 1'b0;
-          end
-          if (close_prev[s]) begin
-            prev_open_q[s] <= 1'b0;
-          end
-        end
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Open pictures and aborts
+  // ---------------------------------------------------------------------------
+  tq_regs_pic u_pic (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .start_vec         (start_vec),
+      .start_drop        (desc_drop),
+      .start_tag         (pre_desc_tag),
+      .stream_gens       (stream_gens),
+      .abort_write       (write_done && hit_abort),
+      .abort_write_stream(pwdata[ABORT_STREAM_LSB+:TQ_STREAM_W]),
+      .abort_write_tag   (pwdata[ABORT_TAG_LSB+:TQ_TAG_W]),
+      .pre_abort_valid   (pre_abort_valid),
+      .pre_abort_stream  (pre_abort_stream),
+      .pre_abort_tag     (pre_abort_tag),
+      .pre_dq_drop       (pre_dq_drop),
+      .drop_stream       (drop_stream),
+      .drop_tag          (drop_tag),
+      .drop_last         (drop_last),
+      .out_dq_retire     (out_dq_retire),
+      .retire_stream     (retire_stream),
+      .retire_tag        (retire_tag),
+      .retire_last       (retire_last),
+      .pic_open          (pic_open),
+      .abort_ignored     (abort_ignored),
+      .regs_abort_ack    (regs_abort_ack),
+      .regs_abort_valid  (regs_abort_valid),
+      .regs_abort_stream (regs_abort_stream),
+      .regs_abort_tag    (regs_abort_tag),
+      .regs_abort_gen    (regs_abort_gen)
+  );
 
   // ---------------------------------------------------------------------------
   // Error flags and interrupt
@@ -604,35 +590,6 @@ module tq_regs (
       end
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Abort request
-  // ---------------------------------------------------------------------------
-  reg       abort_valid_q;
-  reg [2:0] abort_stream_q;
-  reg [3:0] abort_tag_q;
-  reg [7:0] abort_gen_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      abort_valid_q  <= 1'b0;
-      abort_stream_q <= 3'd0;
-      abort_tag_q    <= 4'd0;
-      abort_gen_q    <= 8'd0;
-    end else begin
-      abort_valid_q <= abort_accept;
-      if (abort_accept) begin
-        abort_stream_q <= abort_stream;
-        abort_tag_q    <= abort_tag;
-        abort_gen_q    <= gen_q[abort_stream];
-      end
-    end
-  end
-
-  assign regs_abort_valid  = abort_valid_q;
-  assign regs_abort_stream = abort_stream_q;
-  assign regs_abort_tag    = abort_tag_q;
-  assign regs_abort_gen    = abort_gen_q;
 
   // ---------------------------------------------------------------------------
   // Performance counters

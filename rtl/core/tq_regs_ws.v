@@ -155,22 +155,23 @@ module tq_regs_ws (
   // ---------------------------------------------------------------------------
   // Launch and pending start
   // ---------------------------------------------------------------------------
-  reg        busy_q;
-  reg        prep_q;
-  reg        slot_q;
-  reg        pend_valid_q;
-  reg        pend_slot_q;
-  reg  [1:0] pend_qid_q;
-  reg        issue_done_q;
-  reg        rd1_valid_q;
-  reg        rd2_valid_q;
-  reg  [1:0] done_q;
+  reg busy_q;
+  reg prep_q;
+  reg slot_q;
+  reg pend_valid_q;
+  reg pend_slot_q;
+  reg [1:0] pend_qid_q;
+  reg gen_done_q;
+  reg addr_valid_q;
+  reg rd1_valid_q;
+  reg rd2_valid_q;
+  reg [1:0] done_q;
 
-  wire       finish = busy_q && !prep_q && issue_done_q && !rd1_valid_q && !rd2_valid_q;
-  wire       launch_start = pre_s1_start && (!busy_q || finish || (pre_s1_slot == slot_q));
-  wire       launch_pend = !launch_start && pend_valid_q && (!busy_q || finish);
-  wire       launch = launch_start || launch_pend;
-  wire       launch_slot = launch_start ? pre_s1_slot : pend_slot_q;
+  wire finish = busy_q && !prep_q && gen_done_q && !addr_valid_q && !rd1_valid_q && !rd2_valid_q;
+  wire launch_start = pre_s1_start && (!busy_q || finish || (pre_s1_slot == slot_q));
+  wire launch_pend = !launch_start && pend_valid_q && (!busy_q || finish);
+  wire launch = launch_start || launch_pend;
+  wire launch_slot = launch_start ? pre_s1_slot : pend_slot_q;
   wire [1:0] launch_qid = launch_start ? pre_s1_qid : pend_qid_q;
 
   assign fetch_qid = launch_qid;
@@ -303,37 +304,54 @@ module tq_regs_ws (
     endcase
   end
 
-  assign fetch_req  = busy_q && !prep_q && !issue_done_q;
-  assign fetch_addr = {bank_q, word};
+  // The table address is registered before the RAM, so the word sums above stay off the APB
+  // address mux. The dequantizer bases need the chroma map words, so they wait until the
+  // map has been read back.
+  reg         map_done_q;
+  reg  [12:0] addr_q;
+  reg  [ 2:0] addr_phase_q;
+  reg  [ 6:0] addr_index_q;
+  wire        issue = addr_valid_q && tbl_grant;
+  wire        gen_hold = (phase_q == PH_VBASE) && !map_done_q;
+  wire        gen_step = busy_q && !prep_q && !gen_done_q && !gen_hold && (!addr_valid_q || issue);
 
-  wire        issue = fetch_req && tbl_grant;
-  reg  [ 2:0] rd1_phase_q;
-  reg  [ 6:0] rd1_index_q;
-  reg  [ 2:0] rd2_phase_q;
-  reg  [ 6:0] rd2_index_q;
-  reg  [31:0] rd2_data_q;
+  assign fetch_req  = addr_valid_q;
+  assign fetch_addr = addr_q;
+
+  reg [ 2:0] rd1_phase_q;
+  reg [ 6:0] rd1_index_q;
+  reg [ 2:0] rd2_phase_q;
+  reg [ 6:0] rd2_index_q;
+  reg [31:0] rd2_data_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q      <= PH_MAP;
       index_q      <= 7'd0;
-      issue_done_q <= 1'b0;
+      gen_done_q   <= 1'b0;
+      addr_valid_q <= 1'b0;
       rd1_valid_q  <= 1'b0;
       rd2_valid_q  <= 1'b0;
     end else if (launch) begin
       phase_q      <= PH_MAP;
       index_q      <= 7'd0;
-      issue_done_q <= 1'b0;
+      gen_done_q   <= 1'b0;
+      addr_valid_q <= 1'b0;
       rd1_valid_q  <= 1'b0;
       rd2_valid_q  <= 1'b0;
     end else begin
       rd1_valid_q <= issue;
       rd2_valid_q <= rd1_valid_q;
-      if (issue) begin
+      if (gen_step) begin
+        addr_valid_q <= 1'b1;
+      end else if (issue) begin
+        addr_valid_q <= 1'b0;
+      end
+      if (gen_step) begin
         if (index_q == phase_last) begin
           index_q <= 7'd0;
           if (phase_q == PH_RATE) begin
-            issue_done_q <= 1'b1;
+            gen_done_q <= 1'b1;
           end else begin
             phase_q <= phase_q + 3'd1;
           end
@@ -344,11 +362,19 @@ module tq_regs_ws (
     end
   end
 
+  always @(posedge clk) begin
+    if (gen_step) begin
+      addr_q       <= {bank_q, word};
+      addr_phase_q <= phase_q;
+      addr_index_q <= index_q;
+    end
+  end
+
   // read data is registered once before it is used
   always @(posedge clk) begin
     if (issue) begin
-      rd1_phase_q <= phase_q;
-      rd1_index_q <= index_q;
+      rd1_phase_q <= addr_phase_q;
+      rd1_index_q <= addr_index_q;
     end
     if (rd1_valid_q) begin
       rd2_phase_q <= rd1_phase_q;
@@ -364,6 +390,16 @@ module tq_regs_ws (
   wire [5:0] map_qp = rd2_data_q[{map_lane, 3'b000}+:TQ_QP_W];
   wire       take_map = rd2_valid_q && rd2_phase_q == PH_MAP;
   wire       take_vbase = rd2_valid_q && rd2_phase_q == PH_VBASE;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_done_q <= 1'b0;
+    end else if (launch) begin
+      map_done_q <= 1'b0;
+    end else if (take_map && rd2_index_q[0]) begin
+      map_done_q <= 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     if (take_map && !rd2_index_q[0]) begin

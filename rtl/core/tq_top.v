@@ -165,6 +165,8 @@ module tq_top (
   wire [TQ_HEIGHT_MB_W-1:0] pre_s1_height;
   wire pre_s2_valid;
   wire pre_s2_slot;
+  wire pre_s2_slot_ws;
+  wire pre_s2_slot_nbr;
   wire [QID_W-1:0] pre_s2_qid;
   wire [2:0] pre_s2_ncand;
   wire [TQ_FLAG_W-1:0] pre_s2_flags;
@@ -346,9 +348,10 @@ module tq_top (
   wire out_dq_retire;
   wire [QID_W-1:0] out_dq_qid;
 
-  // Unit outputs without a consumer yet: the pruned policy's thresholds wait
-  // for their logic, and the predictor's valid flags,
-  // the picture size and the queue entry are implied by the sequencers.
+  // Unit outputs without a consumer. The pruned policy is not built, so its thresholds
+  // and the policy bit are not read. The predictor's valid flags, the picture size and
+  // the queue entry are implied by the sequencers, and each unit has its own copy of the
+  // stage-2 slot.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = ^{
     ws_thr0,
@@ -359,6 +362,7 @@ module tq_top (
     ws_height,
     ws_qid,
     pre_s1_height,
+    pre_s2_slot,
     ipred_l_valid,
     ipred_c_valid
   };
@@ -404,7 +408,7 @@ module tq_top (
       .pre_s1_start        (pre_s1_start),
       .pre_s1_slot         (pre_s1_slot),
       .pre_s1_qid          (pre_s1_qid),
-      .pre_s2_slot         (pre_s2_slot),
+      .pre_s2_slot         (pre_s2_slot_ws),
       .regs_ws_done        (regs_ws_done),
       .ws_qp_y             (ws_qp_y),
       .ws_qp_cb            (ws_qp_cb),
@@ -503,6 +507,8 @@ module tq_top (
       .nbr_fetch_done      (nbr_fetch_done),
       .pre_s2_valid        (pre_s2_valid),
       .pre_s2_slot         (pre_s2_slot),
+      .pre_s2_slot_ws      (pre_s2_slot_ws),
+      .pre_s2_slot_nbr     (pre_s2_slot_nbr),
       .pre_s2_qid          (pre_s2_qid),
       .pre_s2_ncand        (pre_s2_ncand),
       .pre_s2_flags        (pre_s2_flags),
@@ -538,7 +544,7 @@ module tq_top (
       .pre_s1_slice     (pre_s1_slice),
       .pre_s1_width     (pre_s1_width),
       .nbr_fetch_done   (nbr_fetch_done),
-      .pre_s2_slot      (pre_s2_slot),
+      .pre_s2_slot      (pre_s2_slot_nbr),
       .cost_mb_start    (cost_mb_start),
       .nbr_avail        (nbr_avail),
       .nbr_top_y        (nbr_top_y),

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/core/tq_ram_sp.v
+rtl/core/tq_pre_cand.v
 rtl/core/tq_pre.v
 dv/sva/tq_pre_chk.sv
 dv/unit/pre/tb_pre.sv

@@ -311,6 +311,8 @@ module tb_pre;
   logic [  1:0] nbr_fetch_done = '0;
   logic         pre_s2_valid;
   logic         pre_s2_slot;
+  logic         pre_s2_slot_ws;
+  logic         pre_s2_slot_nbr;
   logic [  1:0] pre_s2_qid;
   logic [  2:0] pre_s2_ncand;
   logic [  6:0] pre_s2_flags;
@@ -374,7 +376,11 @@ module tb_pre;
   always @(posedge clk) begin
     room <= ($urandom_range(0, 99) < 85);
     regs_rsp_valid <= pre_desc_valid;
-    if (pre_desc_valid) begin
+    if (pre_desc_valid && desc_seen >= model.mbs.size()) begin
+      fail($sformatf("descriptor of stream %0d tag %0d (%0d,%0d) beyond the expected ones",
+                     pre_desc_stream, pre_desc_tag, pre_desc_mbx, pre_desc_mby));
+      desc_seen++;
+    end else if (pre_desc_valid) begin
       automatic pre_mb m = model.mbs[desc_seen];
       automatic int s = pre_desc_stream;
       desc_seen++;
@@ -410,7 +416,9 @@ module tb_pre;
     end
     if (cost_s2_release) qid_free[pre_s2_qid] <= 1'b1;
 
-    if (pre_s1_start) begin
+    if (pre_s1_start && desc_seen > model.mbs.size()) begin
+      fail("pre_s1_start for a descriptor beyond the expected ones");
+    end else if (pre_s1_start) begin
       automatic pre_mb m = model.mbs[desc_seen-1];
       start_seen++;
       if (!m.kept || pre_s1_mbx != m.x || pre_s1_mby != m.y || pre_s1_width != m.width ||
@@ -508,6 +516,8 @@ module tb_pre;
     source_done = 1'b1;
   endtask
 
+  bit cand_done = 1'b0;
+
   task automatic candidate_driver();
     foreach (model.groups[g]) begin
       for (int b = 0; b < model.groups[g].beat.size(); b++) begin
@@ -524,13 +534,14 @@ module tb_pre;
         s_cand_tvalid = 1'b0;
       end
     end
+    cand_done = 1'b1;
   endtask
 
   // ---------------------------------------------------------------------------
   // Stage 2: every kept MB, its buffers and its candidates
   // ---------------------------------------------------------------------------
-  task automatic stage2();
-    foreach (model.kept[i]) begin
+  task automatic stage2(int first = 0);
+    for (int i = first; i < model.kept.size(); i++) begin
       pre_mb m = model.kept[i];
       while (!pre_s2_valid) @(negedge clk);
       repeat ($urandom_range(
@@ -580,6 +591,91 @@ module tb_pre;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Two aborts back to back on one stream
+  // ---------------------------------------------------------------------------
+  int abort_requests = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && pre_abort_valid && regs_abort_ack) abort_requests++;
+  end
+
+  task automatic send_group(pre_group g);
+    for (int b = 0; b < g.beat.size(); b++) begin
+      s_cand_tvalid = 1'b1;
+      s_cand_tdata  = g.beat[b];
+      s_cand_tlast  = (b == g.beat.size() - 1);
+      #1;
+      while (!s_cand_tready) begin
+        @(negedge clk);
+        #1;
+      end
+      @(negedge clk);
+      s_cand_tvalid = 1'b0;
+    end
+  endtask
+
+  task automatic send_mb(pre_mb m);
+    send_source(m.descriptor(), 1'b0);
+    for (int b = 0; b < 48; b++) send_source(m.pix[b], b == 47);
+  endtask
+
+  task automatic pulse_abort(int stream, int tag);
+    regs_abort_valid  = 1'b1;
+    regs_abort_stream = 3'(stream);
+    regs_abort_tag    = 4'(tag);
+    @(negedge clk);
+    regs_abort_valid = 1'b0;
+  endtask
+
+  // Picture 5 of stream 7 is aborted after two MBs, and then the older picture 4. The last two
+  // MBs of picture 5 must be discarded without a queue entry or an event, and picture 6 runs.
+  task automatic test_second_abort();
+    int first = model.kept.size();
+    int descs = desc_seen;
+    int requests = abort_requests;
+    pre_mb late[2];
+    for (int x = 0; x < 2; x++) begin
+      pre_mb m = model.new_mb(7, 5, x, 0);
+      m.slice = 1'b0;
+      m.kept  = 1'b1;
+      model.mbs.push_back(m);
+      model.kept.push_back(m);
+    end
+    // the group left on the input by the random part is stale for this picture
+    fork
+      for (int x = 0; x < 2; x++) send_mb(model.kept[first+x]);
+      begin
+        wait (cand_done);
+        @(negedge clk);
+        for (int x = 0; x < 2; x++) send_group(model.group(7, 5, x, 0, GRP_OK, 0));
+      end
+      stage2(first);
+    join
+    pulse_abort(7, 5);
+    pulse_abort(7, 4);
+    for (int x = 2; x < 4; x++) late[x-2] = model.new_mb(7, 5, x, 0);
+    fork
+      for (int x = 0; x < 2; x++) send_mb(late[x]);
+      for (int x = 2; x < 4; x++) send_group(model.group(7, 5, x, 0, GRP_OK, 0));
+    join
+    repeat (20) @(negedge clk);
+    if (desc_seen != descs + 2) fail("late MB of the aborted picture passed to the queue");
+    if (abort_requests != requests) fail("abort request for the late MBs of an aborted picture");
+    first = model.kept.size();
+    for (int x = 0; x < 4; x++) begin
+      pre_mb m = model.new_mb(7, 6, x, 0);
+      m.kept = 1'b1;
+      model.mbs.push_back(m);
+      model.kept.push_back(m);
+    end
+    fork
+      for (int x = 0; x < 4; x++) send_mb(model.kept[first+x]);
+      for (int x = 0; x < 4; x++) send_group(model.group(7, 6, x, 0, GRP_OK, 0));
+      stage2(first);
+    join
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -607,6 +703,8 @@ module tb_pre;
       stage2();
     join_any
     wait (source_done && kept_seen == model.kept.size() && dut.src_state_q == 0);
+    repeat (50) @(negedge clk);
+    test_second_abort();
     repeat (50) @(negedge clk);
 
     if (pre_s2_valid) fail("stage 2 offered an MB beyond the expected ones");

@@ -998,6 +998,51 @@ module tb_regs;
     rd_check(A_STATUS, 32'h0, 32'h180, "stream 7 closed and queue empty");
   endtask
 
+  // an older picture stays open when a later one is aborted and a third starts
+  task automatic test_abort_third_picture();
+    bit [31:0] status;
+    int q[4];
+    int q_b;
+    int q_c;
+    int pulses;
+    clear_err();
+    for (int x = 0; x < 4; x++) begin
+      send_desc(7, 10, x, 0);
+      q[x] = rsp_qid;
+    end
+    for (int x = 0; x < 3; x++) retire(q[x]);
+    send_desc(7, 11, 0, 0);
+    check(!rsp_drop, "picture 11 kept");
+    q_b = rsp_qid;
+    wr(A_ABORT, 32'hB7);
+    drop(q_b);
+    send_desc(7, 12, 0, 0);
+    check(!rsp_drop, "picture 12 kept");
+    q_c = rsp_qid;
+    rd_check(A_STATUS, 32'h180, 32'h180, "stream 7 open and busy");
+    // picture 10 still holds entry q[3], so its abort is accepted
+    pulses = 0;
+    fork
+      wr(A_ABORT, 32'hA7);
+      repeat (6) begin
+        @(negedge clk);
+        if (regs_abort_valid) begin
+          pulses++;
+          check_eq(regs_abort_tag, 10, "abort of the older picture");
+        end
+      end
+    join
+    check_eq(pulses, 1, "older picture aborted once");
+    rd_check(A_ERR, 32'h0, err_bit(E_ABORT_IGNORED), "abort of the older picture accepted");
+    retire(q[3]);
+    wr(A_ABORT, 32'hC7);
+    drop(q_c);
+    read_status(7, status);
+    check(!status[SS_PIC_OPEN], "every picture of stream 7 closed");
+    rd_check(A_STATUS, 32'h0, 32'h180, "stream 7 closed and queue empty");
+    clear_err();
+  endtask
+
   // error events, interrupt and counters
   task automatic test_events();
     bit [31:0] data;
@@ -1131,6 +1176,7 @@ module tb_regs;
     test_generation();
     test_fetch();
     test_abort();
+    test_abort_third_picture();
     test_events();
     test_reset_mid_traffic();
 

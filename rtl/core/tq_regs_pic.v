@@ -1,0 +1,189 @@
+// =============================================================================
+// tq_regs_pic.v : open pictures per stream and abort requests
+// =============================================================================
+
+module tq_regs_pic (
+    clk,
+    rst_n,
+    start_vec,
+    start_drop,
+    start_tag,
+    stream_gens,
+    abort_write,
+    abort_write_stream,
+    abort_write_tag,
+    pre_abort_valid,
+    pre_abort_stream,
+    pre_abort_tag,
+    pre_dq_drop,
+    drop_stream,
+    drop_tag,
+    drop_last,
+    out_dq_retire,
+    retire_stream,
+    retire_tag,
+    retire_last,
+    pic_open,
+    abort_ignored,
+    regs_abort_ack,
+    regs_abort_valid,
+    regs_abort_stream,
+    regs_abort_tag,
+    regs_abort_gen
+);
+
+  `include "tq_defs.vh"
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+
+  // picture starts and generations
+  input wire [TQ_STREAMS-1:0] start_vec;
+  input wire start_drop;
+  input wire [TQ_TAG_W-1:0] start_tag;
+  input wire [TQ_STREAMS*TQ_GEN_W-1:0] stream_gens;
+
+  // abort requests, from APB first
+  input wire abort_write;
+  input wire [TQ_STREAM_W-1:0] abort_write_stream;
+  input wire [TQ_TAG_W-1:0] abort_write_tag;
+  input wire pre_abort_valid;
+  input wire [TQ_STREAM_W-1:0] pre_abort_stream;
+  input wire [TQ_TAG_W-1:0] pre_abort_tag;
+
+  // queue releases
+  input wire pre_dq_drop;
+  input wire [TQ_STREAM_W-1:0] drop_stream;
+  input wire [TQ_TAG_W-1:0] drop_tag;
+  input wire drop_last;
+  input wire out_dq_retire;
+  input wire [TQ_STREAM_W-1:0] retire_stream;
+  input wire [TQ_TAG_W-1:0] retire_tag;
+  input wire retire_last;
+
+  // picture state and accepted aborts
+  output wire [TQ_STREAMS-1:0] pic_open;
+  output wire abort_ignored;
+  output wire regs_abort_ack;
+  output wire regs_abort_valid;
+  output wire [TQ_STREAM_W-1:0] regs_abort_stream;
+  output wire [TQ_TAG_W-1:0] regs_abort_tag;
+  output wire [TQ_GEN_W-1:0] regs_abort_gen;
+
+  integer s;
+
+  // ---------------------------------------------------------------------------
+  // Current and previous picture per stream
+  // ---------------------------------------------------------------------------
+  reg [TQ_STREAMS-1:0] cur_open_q;
+  reg [TQ_TAG_W-1:0] cur_tag_q[0:TQ_STREAMS-1];
+  reg [TQ_STREAMS-1:0] prev_open_q;
+  reg [TQ_TAG_W-1:0] prev_tag_q[0:TQ_STREAMS-1];
+
+  assign pic_open = cur_open_q | prev_open_q;
+
+  // ---------------------------------------------------------------------------
+  // Abort decision
+  // ---------------------------------------------------------------------------
+  // A malformed-source abort from stage 1 waits while an ABORT write completes
+  wire abort_internal = pre_abort_valid && !abort_write;
+  wire [TQ_STREAM_W-1:0] abort_stream = abort_write ? abort_write_stream : pre_abort_stream;
+  wire [TQ_TAG_W-1:0] abort_tag = abort_write ? abort_write_tag : pre_abort_tag;
+  wire abort_cur = cur_open_q[abort_stream] && cur_tag_q[abort_stream] == abort_tag;
+  wire abort_prev = prev_open_q[abort_stream] && prev_tag_q[abort_stream] == abort_tag;
+  wire abort_accept = (abort_write || abort_internal) && (abort_cur || abort_prev);
+
+  assign abort_ignored  = abort_write && !(abort_cur || abort_prev);
+  assign regs_abort_ack = abort_internal;
+
+  // ---------------------------------------------------------------------------
+  // Open and close
+  // ---------------------------------------------------------------------------
+  // the last MB leaving, or an abort, closes its picture
+  reg [TQ_STREAMS-1:0] close_cur;
+  reg [TQ_STREAMS-1:0] close_prev;
+  reg drop_prev;
+  reg retire_prev;
+
+  always @(*) begin
+    for (s = 0; s < TQ_STREAMS; s = s + 1) begin
+      drop_prev = pre_dq_drop && drop_last && drop_stream == s[2:0] && prev_open_q[s] &&
+          drop_tag == prev_tag_q[s];
+      retire_prev = out_dq_retire && retire_last && retire_stream == s[2:0] && prev_open_q[s] &&
+          retire_tag == prev_tag_q[s];
+      close_prev[s] = drop_prev || retire_prev ||
+          (abort_accept && abort_stream == s[2:0] && abort_prev);
+      close_cur[s] = (abort_accept && abort_stream == s[2:0] && abort_cur) ||
+          (!drop_prev && pre_dq_drop && drop_last && drop_stream == s[2:0] &&
+           drop_tag == cur_tag_q[s]) ||
+          (!retire_prev && out_dq_retire && retire_last && retire_stream == s[2:0] &&
+           retire_tag == cur_tag_q[s]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_open_q  <= {TQ_STREAMS{1'b0}};
+      prev_open_q <= {TQ_STREAMS{1'b0}};
+      for (s = 0; s < TQ_STREAMS; s = s + 1) begin
+        cur_tag_q[s]  <= {TQ_TAG_W{1'b0}};
+        prev_tag_q[s] <= {TQ_TAG_W{1'b0}};
+      end
+    end else begin
+      for (s = 0; s < TQ_STREAMS; s = s + 1) begin
+        // A started picture moves the current one to the previous record only while it is
+        // still open. An aborted current picture must not push out an older open one.
+        if (start_vec[s] && !start_drop) begin
+          cur_open_q[s] <= 1'b1;
+          cur_tag_q[s]  <= start_tag;
+          if (cur_open_q[s] && !close_cur[s]) begin
+            prev_open_q[s] <= 1'b1;
+            prev_tag_q[s]  <= cur_tag_q[s];
+          end else if (close_prev[s]) begin
+            prev_open_q[s] <= 1'b0;
+          end
+        end else begin
+          if (close_cur[s]) begin
+            cur_open_q[s] <= 1'b0;
+          end
+          if (close_prev[s]) begin
+            prev_open_q[s] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Abort request
+  // ---------------------------------------------------------------------------
+  reg abort_valid_q;
+  reg [TQ_STREAM_W-1:0] abort_stream_q;
+  reg [TQ_TAG_W-1:0] abort_tag_q;
+  reg [TQ_GEN_W-1:0] abort_gen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_valid_q  <= 1'b0;
+      abort_stream_q <= {TQ_STREAM_W{1'b0}};
+      abort_tag_q    <= {TQ_TAG_W{1'b0}};
+      abort_gen_q    <= {TQ_GEN_W{1'b0}};
+    end else begin
+      abort_valid_q <= abort_accept;
+      if (abort_accept) begin
+        abort_stream_q <= abort_stream;
+        abort_tag_q    <= abort_tag;
+        abort_gen_q    <= stream_gens[{abort_stream, 3'b000}+:TQ_GEN_W];
+      end
+    end
+  end
+
+  assign regs_abort_valid  = abort_valid_q;
+  assign regs_abort_stream = abort_stream_q;
+  assign regs_abort_tag    = abort_tag_q;
+  assign regs_abort_gen    = abort_gen_q;
+
+endmodule
