@@ -68,9 +68,10 @@ m_pix_tlast         out   1      last beat of a pixel packet
 The streams follow AXI4-Stream. A beat transfers when TVALID and TREADY are
 both high. The engine never lowers a TVALID it has raised before the beat
 transfers, and never changes TDATA or TLAST while TVALID is high and TREADY
-low. TREADY of an input may depend on TVALID and on the beat at the head of
-the input. The engine takes one source packet and its candidate group at a
-time, so at least one idle cycle separates two source packets.
+low. Both input TREADYs come from flops and never depend on TDATA. The
+candidate input takes up to two beats ahead of its pairing decision. The
+engine takes one source packet and its candidate group at a time, so at
+least one idle cycle separates two source packets.
 
 3 Reset
 =======
@@ -122,8 +123,10 @@ The MB at (0,0) starts a picture and always starts a slice, whatever its
 ``slice_start`` bit. The MB's QP is the bank's picture QP plus ``qp_delta``,
 clipped to 0 to 51.
 
-A descriptor is accepted only while the descriptor queue has a free entry, so
-``s_src_tready`` can stay low on a descriptor beat. Pixel beats are accepted
+A descriptor is accepted only while a source buffer half and a
+descriptor-queue entry are free and no abort marker is held back, so
+``s_src_tready`` can stay low on a descriptor beat. This holds for every
+descriptor, including those of an aborted picture. Pixel beats are accepted
 at one a cycle while a source buffer half is free. MBs of a stream that is
 disabled or has no committed bank are accepted at one beat a cycle, dropped,
 and counted in ``MB_DROPPED``.
@@ -456,9 +459,30 @@ An accepted abort drops the picture's MBs in stage 1 and stops the stage-2
 MB at its next job boundary. A stage-3 MB none of whose packets has started
 is dropped. An MB with either packet started completes both. Both outputs
 then carry one abort marker, a single beat with TLAST whose header (Table 5,
-bits 35:0) has ``kind`` 1, the stream, the picture tag and the generation in
-force when the abort was accepted. Source MBs and candidate groups of the
-aborted picture that still arrive are accepted and discarded.
+bits 35:0) has ``kind`` 1, the stream, the picture tag, the instance ID, zero
+position and the generation in force when the abort was accepted. Bits 127:36
+of a marker are zero. Source MBs and candidate groups of the aborted picture
+that still arrive are accepted and discarded, and count as neither dropped
+nor malformed.
+
+A packet has started once its first beat has raised TVALID. The marker
+leaves on both outputs after the MB in stage 3 has finished or been dropped,
+and before any later MB, so it follows every sent MB of its picture and
+precedes every MB accepted after the abort. It can pass an MB of another
+picture that is still waiting in stage 2. In stage 2 the aborted MB starts
+no new I16 mode, I4 block or inter candidate, lets the jobs in flight finish,
+and leaves without a neighbor write-back or a handoff. An abort accepted in
+the same cycle as a picture start of its stream carries the generation from
+before that start. An abort accepted in the cycle the picture's last MB
+retires gives the complete picture and a marker. An aborted MB is not counted
+in the PERF registers.
+
+A malformed source packet (Section 4) raises the same abort internally for
+the picture that is entering, or for the packet's own picture when it is
+still open, and never sets ``ABORT_IGNORED``. A (0,0) descriptor that arrives
+while another picture is still entering aborts that picture and then starts
+its own. Whether such a misplaced MB, which is dropped, also sets
+``CAND_MISSING`` is not specified; the engine may set it.
 
 11 Errors
 =========

@@ -23,10 +23,14 @@ Unit          Module         Stage Function
 ============= ============== ===== =========================================
 Register file tq_regs        all   APB4 slave, banks, commit, generations,
                                    flags, performance counters
+              tq_regs_pic    all   open pictures, abort decision
+              tq_regs_bank   all   the banks' scalar registers
               tq_regs_dq     1-3   descriptor queue
               tq_regs_ws     1, 2  per-MB working-set fetch and store
-Pre-analysis  tq_pre         1     source and candidate ingest, pairing,
-                                   source buffer, stage-1 slot ring
+Pre-analysis  tq_pre         1     source ingest, source buffer, stage-1
+                                   slot ring, abort discards
+              tq_pre_cand    1     candidate skid buffer, pairing, candidate
+                                   buffers
 Neighbors     tq_nbr         1, 2  line stores, left context, corner,
                                    availability
 Intra pred    tq_ipred       2     luma and chroma predictors
@@ -34,11 +38,18 @@ TQR loop      tq_tqr         2     transform, quantizer, reconstruction,
                                    DC paths, prediction store
 Cost          tq_cost        2     luma sequencer, I16 and I4 decisions, MB
                                    decision, write-back, stage-2 handoff
+              tq_cost_ctrl   2     per-MB control state machine
+              tq_cost_i16    2     I16 sequence and decision
+              tq_cost_i4     2     I4 chain
+              tq_cost_mb     2     MB decision and record fields
               tq_cost_rate   2     coefficient bits of one block
               tq_cost_ssd    2     SSD of one block
               tq_cost_token  2     token-bit lookup
 Inter path    tq_inter       2     chroma sequencer on the second tq_tqr,
                                    inter candidates
+              tq_inter_issue 2     candidate fetch and job issue
+              tq_inter_fin   2     token bits, lambda-rate, J, best choice
+              tq_inter_mvp   2     median MV predictor and MVD bits
 Pool          tq_pool        2, 3  level and reconstruction buffers
 Output        tq_out         3     record and pixel packets
 Top           tq_top         all   ports, reset synchronizer, wiring
@@ -78,6 +89,8 @@ regs_ws_done           regs  2     per slot: working set complete
 nbr_fetch_done         nbr   2     per slot: top context complete
 pre_s2_valid           pre   1     slot pre_s2_slot holds a complete MB
 pre_s2_slot            pre   1     stage-2 slot
+pre_s2_slot_ws         pre   1     copy for tq_regs_ws (fan-out split)
+pre_s2_slot_nbr        pre   1     copy for tq_nbr
 pre_s2_qid             pre   2     its queue entry
 pre_s2_ncand           pre   3     bound candidates (0 to 4)
 pre_s2_flags           pre   7     record flags (interface Table 6)
@@ -184,7 +197,8 @@ ws_gen              8
 ws_qid              2
 =================== ========= ==============================================
 
-The fetch reads the chroma QP map first, then the dequantizer bases, the
+The fetch reads the chroma QP map first and waits for both words, then the
+dequantizer bases, the
 scaling lists (forming ``LS`` as they arrive), the multipliers, lambda and
 the three rate tables. APB accesses to the table RAM go first.
 
