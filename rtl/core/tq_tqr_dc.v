@@ -367,34 +367,16 @@ module tq_tqr_dc (
       wire [ADD_W-1:0] add_a = qsum_p6[i*QSUM_W+:QSUM_W];
       wire [ADD_W-1:0] add_b = qcarry_p6[i*QSUM_W+:QSUM_W];
 
-      // The sum is built as a parallel-prefix adder because synthesis at
-      // default effort gives this carry chain a ripple adder.
-      // parallel-prefix carries
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [(ADD_LEVELS+1)*ADD_W-1:0] carry_gen;
-      wire [(ADD_LEVELS+1)*ADD_W-1:0] carry_prop;
-      /* verilator lint_on UNUSEDSIGNAL */
       wire [ADD_W-1:0] add_sum;
 
-      assign carry_gen[0+:ADD_W]  = add_a & add_b;
-      assign carry_prop[0+:ADD_W] = add_a ^ add_b;
-
-      for (l = 0; l < ADD_LEVELS; l = l + 1) begin : g_prefix_level
-        for (j = 0; j < ADD_W; j = j + 1) begin : g_prefix_bit
-          localparam integer HERE = l * ADD_W + j;
-          localparam integer NEXT = HERE + ADD_W;
-
-          if (j >= (1 << l)) begin : g_merge
-            assign carry_gen[NEXT]  = carry_gen[HERE] | (carry_prop[HERE] & carry_gen[HERE-(1<<l)]);
-            assign carry_prop[NEXT] = carry_prop[HERE] & carry_prop[HERE-(1<<l)];
-          end else begin : g_keep
-            assign carry_gen[NEXT]  = carry_gen[HERE];
-            assign carry_prop[NEXT] = carry_prop[HERE];
-          end
-        end
-      end
-
-      assign add_sum = carry_prop[0+:ADD_W] ^ {carry_gen[ADD_LEVELS*ADD_W+:ADD_W-1], 1'b0};
+      tq_add_prefix #(
+          .WIDTH (ADD_W),
+          .LEVELS(ADD_LEVELS)
+      ) u_add (
+          .a  (add_a),
+          .b  (add_b),
+          .sum(add_sum)
+      );
 
       wire [QSUM_W-1:0] total = add_sum;
       // |Z| <= 32640, so the bits above the window are zero
@@ -624,34 +606,16 @@ module tq_tqr_dc (
       wire [ADD_W-1:0] add_a = dsum_p11[i*P_W+:P_W];
       wire [ADD_W-1:0] add_b = dcarry_p11[i*P_W+:P_W];
 
-      // The sum is built as a parallel-prefix adder because synthesis at
-      // default effort gives this carry chain a ripple adder.
-      // parallel-prefix carries
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [(ADD_LEVELS+1)*ADD_W-1:0] carry_gen;
-      wire [(ADD_LEVELS+1)*ADD_W-1:0] carry_prop;
-      /* verilator lint_on UNUSEDSIGNAL */
       wire [ADD_W-1:0] add_sum;
 
-      assign carry_gen[0+:ADD_W]  = add_a & add_b;
-      assign carry_prop[0+:ADD_W] = add_a ^ add_b;
-
-      for (l = 0; l < ADD_LEVELS; l = l + 1) begin : g_prefix_level
-        for (j = 0; j < ADD_W; j = j + 1) begin : g_prefix_bit
-          localparam integer HERE = l * ADD_W + j;
-          localparam integer NEXT = HERE + ADD_W;
-
-          if (j >= (1 << l)) begin : g_merge
-            assign carry_gen[NEXT]  = carry_gen[HERE] | (carry_prop[HERE] & carry_gen[HERE-(1<<l)]);
-            assign carry_prop[NEXT] = carry_prop[HERE] & carry_prop[HERE-(1<<l)];
-          end else begin : g_keep
-            assign carry_gen[NEXT]  = carry_gen[HERE];
-            assign carry_prop[NEXT] = carry_prop[HERE];
-          end
-        end
-      end
-
-      assign add_sum = carry_prop[0+:ADD_W] ^ {carry_gen[ADD_LEVELS*ADD_W+:ADD_W-1], 1'b0};
+      tq_add_prefix #(
+          .WIDTH (ADD_W),
+          .LEVELS(ADD_LEVELS)
+      ) u_add (
+          .a  (add_a),
+          .b  (add_b),
+          .sum(add_sum)
+      );
 
       always @(posedge clk) begin
         prod_p12[i*P_W+:P_W] <= add_sum;
