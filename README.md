@@ -1,0 +1,113 @@
+# Tambaqui-MD
+
+Tambaqui-MD is an H.264 macroblock mode-decision and reconstruction engine
+for 4:2:0 8-bit video up to 4096x2304, in Verilog-2005. For every 16x16
+macroblock it evaluates the intra 4x4, intra 16x16 and chroma modes and the
+inter candidates of a motion estimator with full rate-distortion cost,
+chooses the cheapest, and sends a record for the entropy coder and the
+reconstructed pixels for the frame store. Eight streams share one instance,
+each with two configuration banks that firmware swaps at picture boundaries
+without draining the pipeline.
+
+```
+                 APB4                          instance_id
+                  |                                 |
+          +-------v--------+                        |
+          |    tq_regs     |  banks, commit, queue, working set
+          +--+---------+---+                        |
+             |         |                            |
+ source  +---v----+ +--v------+   stage 2           |
+ 64b --->|        | |         |  +----------+  +----v----+
+         | tq_pre |-| tq_nbr  |->| tq_ipred |->| tq_cost |--+  I16, I4 chain,
+ cand.   |        | |         |  +----------+  | tq_tqr  |  |  MB decision
+ 128b -->|        | +---------+       |        +----^----+  |
+         +---+----+                   |             |       |
+             |                        +------>+-----+----+  |
+             +------------------------------->| tq_inter |  |  chroma, inter
+                                              | tq_tqr   |  |  candidates
+                                              +----+-----+  |
+                                                   |        |
+                                              +----v--------v-+
+                                              |    tq_pool    |  levels and
+                                              +-------+-------+  reconstruction
+                                                      |
+                                              +-------v-------+---> record 128b
+                                              |    tq_out     |
+                                              +---------------+---> pixels 128b
+          stage 1                 stage 2                        stage 3
+```
+
+## Features
+
+- Five ports: APB4 configuration, a 64-bit AXI4-Stream source input, a
+  128-bit candidate input, and 128-bit record and pixel outputs with
+  independent backpressure.
+- Three macroblocks in flight (ingest, decision, output) on one clock.
+- Full-policy search over every available intra 4x4 mode (serial chain with a
+  16-cycle loop), every intra 16x16 and chroma mode (two-pass DC paths), and up
+  to four inter candidates (16x16, 16x8, 8x16, 8x8) with median MV prediction.
+- Cost J = SSD + lambda x rate, with the rate taken from firmware tables
+  (coefficient bits, mode bits); no quantizer or entropy table in the RTL.
+- Eight streams, two banks each, commit at the stream's next picture start,
+  generation tags on every record, rejected writes to active or referenced
+  banks.
+- Candidate groups paired with their macroblock by stream, picture tag and
+  position; missing, stale and malformed groups handled without losing
+  alignment.
+
+The interface, algorithm and microarchitecture are specified in `doc/`.
+Everything that names the team's simulator and synthesis tools is in
+`tools/` (see `tools/README.rst`).
+
+## Use
+
+| Command | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the shipped file list `rtl/tq_top.f` |
+| `make test` | unit and top-level tests in the simulator, plus the Verilator build and a subset of runs; the test command of CI |
+| `make elab` | the whole design through synthesis's structural check (no latch, loop, undriven or multiply driven net) |
+| `make perf` | the cycle-count test alone |
+
+The tests generate their clips with ffmpeg (testsrc2, mandelbrot, noise) at
+run time. `.ci/run` installs ffmpeg and runs lint, test and elab.
+
+## Measured results
+
+Table 1 gives the figures measured on the design as it stands. Each names
+the make target that measured it. The cycle figures are the steady-state
+interval between records with no backpressure and no input gaps.
+
+| Figure | Target | Measured | Target run |
+|---|---|---|---|
+| Cycles per MB, full policy, I pictures (clip) | 1,050 | 504 | `make perf` (`perf` seed 1) |
+| Cycles per MB, full policy, P pictures, four random candidates on every MB | 1,050 | 493 | `make perf` (`perf` seed 2) |
+| Cycles per MB, full policy, P pictures, four motion-estimator candidates on every MB | 1,050 | 510 and 511 | `make test` (`perf_p` seeds 1 and 2) |
+| Worst stage-2 MB, full policy | 1,088 (1080p60 budget) | 526 | `make perf` (PERF_MAX) |
+| Clock, ASAP7 RVT slow corner, 1.876 ns | met | +6 ps by synthesis's layout estimate; -346 ps ideal-clock slack before repair, on APB input-port paths | `make synth` |
+| Cells and area | none | 601,827 cells (159,793 registers), 108,054 um2 with 12 one-port macros | `make synth` |
+| Line and branch coverage of `rtl/core` | 90% | 99.7% lines, 98.4% branches, on the RTL of an earlier state | `make coverage` |
+
+Formal proofs (`make formal`) hold without a depth bound for the descriptor
+queue, the pool's buffer ownership, the stage-1 slot ring and the commit and
+generation rule. The output formatter's proofs were last completed on an
+earlier version of that unit; on the current one they ran out of time, and a
+bounded run reached depth 22 without a failure.
+
+The mutant table (`dv/mutants/mutants.tsv`, deliberate test bugs applied only
+to copies of the RTL) was drawn once over all units. Its first run, on the RTL
+of the draw, killed 20 of 30, left 6 alive (one proved equivalent) and could
+not run 4. The RTL has been restructured since, so several rows point at
+lines that moved; `make mutants` reruns the units named in `MUTANT_UNITS`.
+
+## Known issues
+
+| Issue | Reason |
+|---|---|
+| Pruned policy not built | PIC_CTRL policy 1 runs the full policy. The 600-cycle target and the 3% cost-ratio target are not measured. The SPP cost table, the MAD, MADH and MADV exits, the 16x16 SATD selection and early termination are not in the RTL or the model. |
+| Stream and configuration switch target not measured | The 200-switch test with at most 40 input bubbles per switch is not written. Eight streams, two banks and commits work and are tested. |
+| Layout, equivalence and gate-level runs not done | `make pnr`, the equivalence check of a routed netlist and the run of the netlist from X have not been run. The clock figure above is a synthesis estimate only. |
+| Coverage, formal and mutants not in CI | They run as make targets. Their last figures come from earlier states of the RTL (see above); the output formatter's unbounded proofs time out on the current RTL. |
+| Mutant survivors | m13, m14, m15 (abort paths of the output formatter) survived their named test; m22 and m23 (register file) are equivalent by reading, not proved. Rows whose lines moved in the later restructuring must be checked before the next run. |
+| A misplaced MB sets CAND_MISSING | A malformed MB of another stream that is dropped can also set CAND_MISSING; the specification leaves this open. |
+| Input descriptor path | The path from the source input port through the bank select and the QP add into the descriptor queue stays a port-to-flop path, with about 35 ps of margin in the synthesis estimate. |
+| Area | The pool holds about 77 kbit of flops and the working set about 14,600 flops, as the microarchitecture specifies. |
