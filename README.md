@@ -67,9 +67,14 @@ Everything that names the team's simulator and synthesis tools is in
 | `make test` | unit and top-level tests in the simulator, plus the Verilator build and a subset of runs; the test command of CI |
 | `make elab` | the whole design through synthesis's structural check (no latch, loop, undriven or multiply driven net) |
 | `make perf` | the cycle-count test alone |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` for the units in `MUTANT_UNITS`, each on its own copy of the RTL |
+| `make synth` | the whole design through synthesis for ASAP7 at 533 MHz, with the RAM macros |
+| `make coverage` | line and branch coverage of `rtl/core` from the Verilator runs |
+| `make formal` | the SymbiYosys proofs of `dv/formal` |
 
 The tests generate their clips with ffmpeg (testsrc2, mandelbrot, noise) at
-run time. `.ci/run` installs ffmpeg and runs lint, test and elab.
+run time. `.ci/run` installs ffmpeg and runs lint, test, elab and the mutants
+of the predictor, neighbor manager and TQR units.
 
 ## Measured results
 
@@ -96,8 +101,10 @@ bounded run reached depth 22 without a failure.
 The mutant table (`dv/mutants/mutants.tsv`, deliberate test bugs applied only
 to copies of the RTL) was drawn once over all units. Its first run, on the RTL
 of the draw, killed 20 of 30, left 6 alive (one proved equivalent) and could
-not run 4. The RTL has been restructured since, so several rows point at
-lines that moved; `make mutants` reruns the units named in `MUTANT_UNITS`.
+not run 4. On the current RTL, `make mutants` kills all 9 rows of the
+predictor, neighbor manager and TQR units, which CI runs. The rows of the
+other units point at lines that moved in a later restructuring and are not
+yet rerun.
 
 ## Known issues
 
@@ -106,7 +113,7 @@ lines that moved; `make mutants` reruns the units named in `MUTANT_UNITS`.
 | Pruned policy not built | PIC_CTRL policy 1 runs the full policy. The 600-cycle target and the 3% cost-ratio target are not measured. The SPP cost table, the MAD, MADH and MADV exits, the 16x16 SATD selection and early termination are not in the RTL or the model. |
 | Stream and configuration switch target not measured | The 200-switch test with at most 40 input bubbles per switch is not written. Eight streams, two banks and commits work and are tested. |
 | Layout, equivalence and gate-level runs not done | `make pnr`, the equivalence check of a routed netlist and the run of the netlist from X have not been run. The clock figure above is a synthesis estimate only. |
-| Coverage, formal and mutants not in CI | They run as make targets. Their last figures come from earlier states of the RTL (see above); the output formatter's unbounded proofs time out on the current RTL. |
+| Coverage, formal and most mutants not in CI | They run as make targets. The coverage and formal figures come from earlier states of the RTL (see above), and the output formatter's unbounded proofs time out on the current RTL. Only the mutants of three units run in CI. |
 | Mutant survivors | m13, m14, m15 (abort paths of the output formatter) survived their named test; m22 and m23 (register file) are equivalent by reading, not proved. Rows whose lines moved in the later restructuring must be checked before the next run. |
 | A misplaced MB sets CAND_MISSING | A malformed MB of another stream that is dropped can also set CAND_MISSING; the specification leaves this open. |
 | Input descriptor path | The path from the source input port through the bank select and the QP add into the descriptor queue stays a port-to-flop path, with about 35 ps of margin in the synthesis estimate. |
