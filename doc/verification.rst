@@ -2,9 +2,9 @@
 .. verification.rst : testbench, tests and checks
 .. ============================================================================
 
-======================
+========================
 Tambaqui-MD Verification
-======================
+========================
 
 1 Testbench
 ===========
