@@ -35,7 +35,12 @@ run time.
 
 The same testbench builds in the simulator and in Verilator. ``make test``
 runs the whole list in the simulator and the list ``dv/tests/regress_vl.list``
-in Verilator.
+in Verilator. ``make test`` last gave 96 passed, 0 failed. The cover points
+of the test plan (MB types, every I4, I16 and chroma mode chosen, QP 0 and
+51, widths 4 and 256, slices starting mid-row, a stall on the last MB, a
+commit at picture start, every error flag and an abort marker) are counted by
+``dv/coverage/tq_cov.sv`` in ``make coverage``; all 41 were hit in its last
+run, on an earlier state of the RTL.
 
 2 Invariants
 ============
@@ -67,24 +72,24 @@ Table 2 lists the unit testbenches (``dv/unit/units.list``).
 
 Table 2. Unit testbenches.
 
-================ ============================================================
-Testbench        Checks
-================ ============================================================
-tb_tqr           tq_tqr against the model's transform, quantizer and DC
-                 functions, slots interleaved, QP 0 and 51, resets
-tb_ipred         tq_ipred against the model's prediction functions, every
-                 availability, plane at extreme edges, resets
-tb_cost_seq      the tq_cost sequencer with the real TQR, predictor and pool
-                 against a reference built from the model's functions
-tb_cost_rate     tq_cost_rate and tq_cost_token against a rate function
-                 written in the bench
-tb_regs          tq_regs against an expectation model of the register map,
-                 commit rules, working-set fetch and wait states
-tb_pre           tq_pre pairing, drops and buffers against a bench model
-tb_nbr           tq_nbr context against a behavioural picture model at widths
-                 4, 5, 6 and 256
+================= ============================================================
+Testbench          Checks
+================= ============================================================
+tb_tqr            tq_tqr against the model's transform, quantizer and DC
+                  functions, slots interleaved, QP 0 and 51, resets
+tb_ipred          tq_ipred against the model's prediction functions, every
+                  availability, plane at extreme edges, resets
+tb_cost_seq       the tq_cost sequencer with the real TQR, predictor and pool
+                  against a reference built from the model's functions
+tb_cost_rate      tq_cost_rate and tq_cost_token against a rate function
+                  written in the bench
+tb_regs           tq_regs against an expectation model of the register map,
+                  commit rules, working-set fetch and wait states
+tb_pre            tq_pre pairing, drops and buffers against a bench model
+tb_nbr            tq_nbr context against a behavioural picture model at widths
+                  4, 5, 6 and 256
 tb_model_selftest hand-computed values from the standard for the model itself
-================ ============================================================
+================= ============================================================
 
 4 Top-level tests
 =================
@@ -126,4 +131,5 @@ abort_idle          an abort while the source pauses with no MB in the stages
 malformed           every malformed source kind, then a clean picture
 tables_random       random tables whose rate sums saturate
 perf                cycles per MB, full policy, I and P pictures
+perf_p              cycles per MB with four motion-estimator candidates
 =================== ==========================================================
