@@ -284,8 +284,160 @@ AC level is nonzero, 1 when only chroma DC levels are, and 0 otherwise.
 9 Pruned policy
 ===============
 
-The pruned policy selects the I16 mode by the 16x16 SATD procedure with its
-second Hadamard over the DCs, evaluates that mode only, limits each I4 block
-to the modes chosen by the similar-predicted-pixel cost table and its MAD,
-MADH and MADV exits, and stops the I4 chain when its accumulated cost passes
-the I16 cost. Every threshold is a bank register.
+The pruned policy (``PIC_CTRL`` bit 1 of the bank) applies the mode-decision
+shortcuts of the reference paper, "Fast Intra- and Inter-Prediction Mode
+Decision in H.264 Advanced Video Coding", Sections 3, 4.4 and 4.5. It
+selects the I16 mode by the 16x16 SATD, limits each I4 block to the modes
+that the similar-predicted-pixel (SPP) costs and the reference checks leave,
+and may stop the I4 chain early. Chroma and inter candidates are evaluated
+in full, as in the full policy. Every threshold is a bank field (Table 11 of
+the interface chapter), so the policy follows the commit and generation
+rules and can change between pictures of one stream.
+
+The availability mask of Table 1 applies to every source of candidate modes:
+the SPP ranking, the most probable mode, the SATD mode set and every exit. A
+mode whose samples are unavailable is never issued.
+
+9.1 Similar-predicted-pixel costs
+---------------------------------
+
+The source pixels of a 4x4 luma block are named ``a`` to ``p`` in raster
+order (``a`` at (0,0), ``d`` at (3,0), ``m`` at (0,3), ``p`` at (3,3)). The
+SPP cost of each mode is a sum of absolute differences of source pixels,
+given in Table 4. Every cost fits 11 bits.
+
+Table 4. SPP costs.
+
+==== ===================================================================
+Mode Cost
+==== ===================================================================
+0    ``|a-m| + |b-n| + |c-o| + |d-p| + |e-m| + |d-l|``
+1    ``|a-d| + |e-h| + |i-l| + |m-p| + |b-d| + |m-o|``
+2    ``|a-p| + |d-m| + |f-p| + |g-m| + |e-l| + |h-i|``
+3    ``|d-m| + |c-i| + |h-n| + |j-d| + |g-m|``
+4    ``|a-p| + |b-l| + |e-o| + |f-p| + |a-k|``
+5    ``|a-j| + |e-n| + |b-k| + |f-o| + |c-l| + |g-p|``
+6    ``|a-g| + |b-h| + |e-k| + |f-l| + |i-o| + |j-p|``
+7    ``|b-i| + |f-m| + |c-j| + |g-n| + |d-k| + |h-n|``
+8    ``|d-f| + |c-e| + |h-j| + |g-i| + |l-n| + |k-m|``
+==== ===================================================================
+
+For each block, ``MC1`` and ``M1`` are the lowest cost and its mode among
+the block's available modes, and ``MC2`` and ``M2`` the lowest cost and its
+mode among the remaining available modes. A tie goes to the lower mode
+number. A block whose only available mode is DC has no ``M2``. The block's
+availability here is that of Table 1 with neighbor MBs A, B and D as the
+MB's availability gives them and every block of the same MB counted as
+available, since the chain always codes the earlier blocks before it.
+
+9.2 Reference checks
+--------------------
+
+The checks read the block's reconstructed reference samples: the top row
+``A`` to ``D`` (x = 0 to 3 of the row above), the left column ``I`` to ``L``
+(y = 0 to 3 of the column to the left) and the corner ``M``. Samples in the
+same MB are the reconstruction of the block that the chain chose. The
+top-right samples are not used. With ``top``, ``left`` and ``corner`` the
+availability of these samples::
+
+    SH = |A-B| + |B-C| + |C-D|                      (top)
+    SV = |I-J| + |J-K| + |K-L|                      (left)
+    SC = |M-A| + |M-I|                              (corner, top and left)
+    S  = SH x top + SV x left + SC x (top and left and corner)
+    N  = 3 x top + 3 x left + 2 x (top and left and corner)
+
+MAD, MADH and MADV are the means ``S / N``, ``SH / 3`` and ``SV / 3``. No
+divide is formed: a check passes when the sum is below the threshold times
+the count, that is ``S < T_MAD x N``, ``SH < 3 x T_MADH`` and
+``SV < 3 x T_MADV``. A check whose samples are unavailable fails (``N = 0``
+fails the MAD check).
+
+9.3 I4 candidate list
+---------------------
+
+The modes of the left and top 4x4 blocks, ``MA`` and ``MB``, are those of
+Section 3.3 before the DC substitution: a neighbor block that is unavailable,
+or that lies in an MB that is not I_NxN, gives no mode. Two modes are
+adjacent when they are next to each other in the direction order 8, 1, 6, 4,
+5, 0, 7, 3 (horizontal up, horizontal, horizontal down, diagonal down right,
+vertical right, vertical, vertical left, diagonal down left). DC is adjacent
+to no mode.
+
+Each block takes the first rule of Table 5 that holds, in the order given.
+
+Table 5. I4 candidate list.
+
+==== ============================================================ ===========
+Rule Condition                                                    Modes
+==== ============================================================ ===========
+1    only DC is available                                         DC
+2    ``S < T_MAD x N``                                            M1
+3    ``SH < 3 x T_MADH`` and M1 is 0, 3 or 7                      M1
+4    ``SV < 3 x T_MADV`` and M1 is 1 or 8                         M1
+5    neighbor exit enabled, and MA or MB equals M1                M1
+6    ``MC2 - MC1 < T_CLOSE`` and M1, M2 adjacent                  M1
+7    otherwise                                                    M1, M2, P
+==== ============================================================ ===========
+
+``P`` is the block's most probable mode (Section 3.3) when it is available,
+and DC when it is not. Rule 7 evaluates each distinct mode once, and the
+chain issues the list in increasing mode number. The block decision then
+takes the least ``J_k`` among the listed modes, a tie to the lower mode
+number, exactly as in the full policy.
+
+A threshold of zero disables its check, because no sum is below zero.
+
+9.4 Intra 16x16 SATD
+--------------------
+
+For each available I16 mode ``m`` and each luma block ``k``, the residual
+``r = src - pred`` goes through the 4x4 Hadamard transform ``T = H r H``
+with the ``H`` of Section 4.4 and no scaling. The block's DC ``T[0][0]`` is
+shifted right by 2, arithmetic, and placed in a 4x4 array ``D`` at the
+block's position. ``U = H D H``, again unscaled. Then::
+
+    SATD(m) = sum over k of (sum of |T_k| over the 15 AC positions)
+              + sum of |U| over all 16 positions
+
+``SATD`` fits 20 bits. The available mode with the least SATD, a tie to the
+lower mode number, is the only I16 mode evaluated with full RD. Its RD cost
+is that of Table 3.
+
+9.5 Early termination
+---------------------
+
+With ``THR2`` bit 0 set, the I4 chain runs after the I16 RD and compares,
+after each block decision, its accumulated cost ``LR(mb_i4) + sum of J_k``
+over the blocks decided so far with the I16 luma cost of the chosen I16 mode
+(Table 3). When the accumulated cost is strictly greater, the chain stops
+and the MB's intra luma choice is I_16x16. The check after the sixteenth
+block applies too. Because every ``J_k`` is non-negative, the stop never
+changes the outcome that the same candidate lists would give without it.
+
+9.6 Recommended thresholds
+--------------------------
+
+Table 6 gives the thresholds that firmware is recommended to use with the
+pruned policy. The cost-ratio measurement of the verification chapter uses
+them.
+
+Table 6. Recommended thresholds.
+
+============= ========== ======
+Field         Register   Value
+============= ========== ======
+T_MAD         THR0 15:0  2
+T_MADH        THR0 31:16 2
+T_MADV        THR1 15:0  2
+T_CLOSE       THR1 31:16 8
+early term    THR2 0     1
+neighbor exit THR2 1     1
+============= ========== ======
+
+9.7 Invariant
+-------------
+
+Under either policy, the chosen cost of every decision is no greater than the
+cost of any alternative that the policy evaluated, with ties to the lowest
+mode number. In the pruned policy an I_NxN alternative whose chain stopped
+early counts as evaluated with a cost greater than the I16 luma cost.

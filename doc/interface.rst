@@ -359,8 +359,9 @@ Offset Name         Fields
                     I_16x16 (quarter bits)
 0x10   MODEBITS1    chroma mode DC, H, V, plane in bytes 0 to 3
 0x14   MODEBITS2    mb P_16x16, P_16x8, P_8x16, P_8x8 in bytes 0 to 3
-0x18   THR0         bits 15:0 MAD threshold; bits 31:16 MADH threshold
-0x1C   THR1         bits 15:0 MADV threshold; bits 31:16 close threshold
+0x18   THR0         bits 15:0 T_MAD; bits 31:16 T_MADH (unsigned, pruned
+                    policy only)
+0x1C   THR1         bits 15:0 T_MADV; bits 31:16 T_CLOSE (unsigned)
 0x20   THR2         bit 0 early termination enable; bit 1 neighbor-mode exit
                     enable
 ====== ============ =========================================================

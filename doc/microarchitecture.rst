@@ -515,6 +515,81 @@ with ``cost_perf_cycles`` (16 bits, saturating) counting from
 ``cost_mb_start`` to that cycle. tq_regs accumulates the PERF registers from
 them.
 
+4.9 Pruned policy
+-----------------
+
+The SPP ranking of algorithm Section 9.1 is made in stage 1 by
+``tq_pre_spp`` inside tq_pre. tq_nbr gives the availability of the MB being
+started, and tq_pre_spp latches it on ``pre_s1_start``. When the luma of the
+source packet is in the slot, tq_pre_spp computes one block a cycle and
+stores the ranking of Table 12 per slot and block. The slot is not full
+until the ranking is stored, which takes at most 24 cycles after the last
+luma beat, well inside the stage-2 interval.
+
+Table 12. SPP ranking.
+
+====================== ===== ===== ==========================================
+Signal                 From  Width Meaning
+====================== ===== ===== ==========================================
+nbr_s1_avail           nbr   3     {D, B, A} of the MB of ``pre_s1_start``,
+                                   valid in that cycle
+cost_spp_blk           cost  4     luma block, raster
+pre_spp_m1             pre   4     M1 of that block in slot ``pre_s2_slot``
+pre_spp_m2             pre   4     M2
+pre_spp_has2           pre   1     M2 exists
+pre_spp_c1             pre   11    MC1
+pre_spp_c2             pre   11    MC2 (zero without M2)
+====================== ===== ===== ==========================================
+
+The read is combinational from flops. The I4 chain reads block ``k + 1``
+while block ``k`` is in flight.
+
+``tq_cost_satd`` computes the 16x16 SATD of algorithm Section 9.4. In the
+pruned policy tq_cost first issues the blocks of every available I16 mode to
+the luma port of tq_ipred, mode by mode, and routes the prediction to
+``tq_cost_satd`` instead of the TQR loop. The winner then runs through the
+I16 sequencer alone. Table 13 lists the ports.
+
+Table 13. SATD unit.
+
+====================== ===== ===== ==========================================
+Signal                 Dir   Width Meaning
+====================== ===== ===== ==========================================
+satd_clear             in    1     pulse: new MB, clears the mode results
+satd_in_valid          in    1     one block
+satd_in_mode           in    2     I16 mode
+satd_in_blk            in    4     block, raster
+satd_in_mode_last      in    1     last block of this mode
+satd_in_last           in    1     last block of the last mode
+satd_in_pred           in    128   prediction, raster pixels
+satd_in_src            in    128   source, raster pixels
+satd_done              out   1     pulse: every issued mode is summed
+satd_mode              out   2     least SATD, a tie to the lower mode
+satd_value             out   4x20  SATD of each mode, zero if not issued
+====================== ===== ===== ==========================================
+
+The blocks of one mode arrive on consecutive valid cycles in any order,
+and ``satd_done`` follows ``satd_in_last`` within 12 cycles.
+
+The I4 chain of the pruned policy forms block ``k + 1``'s list at most 2
+cycles after block ``k``'s decision. The reference sums over samples that
+block ``k``'s winner does not supply are added while block ``k`` is in
+flight, so only the terms with its reconstruction remain. Early termination
+compares the accumulated cost after each decision and stops the chain at
+that decision.
+
+4.10 Switch bubbles
+-------------------
+
+A switch is a picture start whose stream differs from that of the previous
+picture, or whose stream takes a commit there. Its bubbles are the cycles in
+which stage 2 holds no MB, from the cycle after the previous picture's last
+MB leaves stage 2 (``cost_s2_release``) to the cycle before the new
+picture's first MB starts it (``cost_mb_start``), measured with the source
+input valid in every cycle. Output backpressure never creates a bubble,
+because it only lengthens the time stage 2 holds an MB. The limit is 40
+bubbles per switch.
+
 5 Timing
 ========
 
