@@ -11,7 +11,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 JOBS      ?= $(shell nproc)
 
-.PHONY: all lint test test-unit test-top test-vl elab perf clips clean
+.PHONY: all lint test test-one elab perf clips clean
 
 all: lint test elab
 
@@ -30,6 +30,10 @@ clips:
 
 test: clips
 	bash dv/scripts/run_tests.sh $(BUILD)/test $(BUILD)/clips $(JOBS)
+
+# every seed of one top-level test, e.g. make test-one TEST=clip_i
+test-one: clips
+	bash dv/scripts/run_tests.sh $(BUILD)/one $(BUILD)/clips $(JOBS) $(TEST)
 
 perf: clips
 	bash dv/scripts/run_tests.sh $(BUILD)/perf $(BUILD)/clips 1 perf
