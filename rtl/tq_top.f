@@ -26,6 +26,7 @@ rtl/core/tq_cost_mb.v
 rtl/core/tq_cost_rate.v
 rtl/core/tq_cost_ssd.v
 rtl/core/tq_cost_token.v
+rtl/core/tq_cost_satd.v
 rtl/core/tq_cost_ctrl.v
 rtl/core/tq_inter.v
 rtl/core/tq_inter_mvp.v
