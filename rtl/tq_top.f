@@ -22,6 +22,7 @@ rtl/core/tq_tqr_store.v
 rtl/core/tq_cost.v
 rtl/core/tq_cost_i16.v
 rtl/core/tq_cost_i4.v
+rtl/core/tq_cost_prune.v
 rtl/core/tq_cost_mb.v
 rtl/core/tq_cost_rate.v
 rtl/core/tq_cost_ssd.v
