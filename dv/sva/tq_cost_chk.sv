@@ -68,7 +68,16 @@ module tq_cost_chk (
     input logic         lev_i16_p1,
     input logic         rec_valid,
     input logic [ 15:0] rec_tag,
-    input logic         commit_pending
+    input logic         commit_pending,
+    // pruned policy
+    input logic         mb_pruned,
+    input logic         mb_early,
+    input logic         list_valid,
+    input logic         i4_cut,
+    input logic         i4_finished,
+    input logic         issue_satd_p1,
+    input logic         satd_done,
+    input logic [  1:0] satd_best
 );
 
   localparam logic [3:0] ST_IDLE = 4'd0;
@@ -76,6 +85,8 @@ module tq_cost_chk (
   localparam logic [3:0] ST_INTRA = 4'd6;
   localparam logic [3:0] ST_PICK = 4'd8;
   localparam logic [3:0] ST_HAND = 4'd10;
+  localparam logic [2:0] MB_I4 = 3'd4;
+  localparam logic [2:0] MB_I16 = 3'd5;
   localparam int TAG_I16 = 8;
   localparam int TAG_SLOT = 9;
   localparam int TAG_DC = 11;
@@ -100,7 +111,7 @@ module tq_cost_chk (
   end
 
   // ---------------------------------------------------------------------------
-  // Only available modes are requested
+  // Only available modes are requested, in both policies and in the SATD pass
   // ---------------------------------------------------------------------------
   function automatic logic i4_mode_ok(logic [3:0] blk, logic [3:0] mode, logic a, logic b, logic d);
     logic [1:0] x = {blk[2], blk[0]};
@@ -243,7 +254,7 @@ module tq_cost_chk (
   always_ff @(posedge clk) begin
     if (rst_n && mb_state == ST_INTRA) begin
       a_i16_winner :
-      assert ((i16_evals == i16_count || mb_abort) && i16_evals != 0 && sat_add(
+      assert ((i16_evals == (mb_pruned ? 3'd1 : i16_count) || mb_abort) && i16_evals != 0 && sat_add(
           i16_min, inter_c_cost
       ) == mb_cost_i16 && best16_mode == i16_min_mode && best16_cost == i16_min)
       else
@@ -256,9 +267,9 @@ module tq_cost_chk (
             i16_min_mode,
             i16_min
         );
-      // an aborted MB stops its I4 chain early
+      // an aborted MB or early termination stops the I4 chain before block 16
       a_i4_total :
-      assert ((commits == 16 || mb_abort) && mb_cost_i4 == sat_add(
+      assert ((commits == 16 || mb_abort || i4_cut) && mb_cost_i4 == sat_add(
           sat_add(i4_sum, lr_mb_i4), inter_c_cost
       ))
       else
@@ -279,7 +290,7 @@ module tq_cost_chk (
   always_comb begin
     exp_cost = mb_cost_i16;
     exp_type = 3'd5;
-    if (mb_cost_i4 <= exp_cost) begin
+    if (!i4_cut && mb_cost_i4 <= exp_cost) begin
       exp_cost = mb_cost_i4;
       exp_type = 3'd4;
     end
@@ -393,6 +404,68 @@ module tq_cost_chk (
       !(rec_valid && rec_tag[TAG_I16] && commit_pending));
 
   // ---------------------------------------------------------------------------
+  // Pruned policy
+  // ---------------------------------------------------------------------------
+  // SATD pass: every available I16 mode once, then RD of the least-SATD mode only
+  logic [3:0] satd_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      satd_seen <= '0;
+    end else begin
+      if (cost_mb_start) satd_seen <= '0;
+      if (cost_ipl_valid && cost_ipl_i16 && issue_satd_p1) begin
+        a_satd_once :
+        assert (!satd_seen[cost_ipl_mode[1:0]] || cost_ipl_blk != 4'd0)
+        else $error("SATD pass issues I16 mode %0d twice", cost_ipl_mode);
+        satd_seen[cost_ipl_mode[1:0]] <= 1'b1;
+      end
+      if (satd_done && mb_pruned) begin
+        a_satd_all :
+        assert (satd_seen == {have_a && have_b && have_d, 1'b1, have_a, have_b})
+        else $error("SATD of modes %b, available %b", satd_seen,
+                    {have_a && have_b && have_d, 1'b1, have_a, have_b});
+      end
+    end
+  end
+
+  a_satd_full_policy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cost_ipl_valid && issue_satd_p1) |-> mb_pruned && cost_ipl_i16);
+  a_i16_rd_satd_winner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cost_ipl_valid && cost_ipl_i16 && mb_pruned && !issue_satd_p1) |->
+      cost_ipl_mode == {2'd0, satd_best});
+
+  // The next block's list is formed at most 2 cycles after a decision
+  a_list_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cost_ip_commit && mb_pruned) |-> ##[1:2] list_valid);
+  a_list_pruned_only :
+  assert property (@(posedge clk) disable iff (!rst_n) list_valid |-> mb_pruned);
+
+  // Early termination exactly when LR(mb_i4) + sum of J passes the I16 luma cost
+  a_cut_over :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(i4_cut) |-> mb_early && sat_add(i4_sum, lr_mb_i4) > best16_cost);
+  a_cut_when_over :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cost_ip_commit && mb_early && !mb_abort && !pre_s2_abort &&
+       sat_add(sat_add(i4_sum, blk_min), lr_mb_i4) > best16_cost) |-> ##3 i4_cut);
+  a_cut_stops_chain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i4_cut |-> i4_finished && !(cost_ipl_valid && !cost_ipl_i16));
+
+  // A chain stopped early leaves I_16x16 as the intra choice
+  a_cut_intra_i16 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mb_state == ST_PICK && i4_cut) |-> win_type != MB_I4);
+  a_cut_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cost_h_valid && i4_cut && cost_h_hdr[38:36] == MB_I16) |->
+      cost_h_i16 && cost_h_modes == '0);
+
+  // ---------------------------------------------------------------------------
   // Coverage
   // ---------------------------------------------------------------------------
   c_inter_wins :
@@ -411,6 +484,12 @@ module tq_cost_chk (
   cover property (@(posedge clk) cost_mb_drop);
   c_abort_before_start :
   cover property (@(posedge clk) cost_s2_drop && !cost_mb_drop);
+  c_cut_early :
+  cover property (@(posedge clk) $rose(i4_cut) && commits < 16);
+  c_cut_after_last :
+  cover property (@(posedge clk) $rose(i4_cut) && commits == 16);
+  c_pruned_i4_wins :
+  cover property (@(posedge clk) (mb_state == ST_PICK) && mb_pruned && win_type == MB_I4);
 
 endmodule
 

@@ -26,6 +26,10 @@ module tq_cost (
     input  wire [ 639:0] ws_last,
     input  wire [   7:0] ws_round_intra,
     input  wire [  31:0] ws_modebits0,
+    input  wire [  31:0] ws_thr0,
+    input  wire [  31:0] ws_thr1,
+    input  wire [  31:0] ws_thr2,
+    input  wire          ws_policy,
     input  wire          ws_ptype,
     input  wire [   2:0] ws_stream,
     input  wire [   3:0] ws_tag,
@@ -35,6 +39,9 @@ module tq_cost (
     input  wire [   7:0] ws_gen,
     // neighbor context
     input  wire [   3:0] nbr_avail,
+    input  wire [ 127:0] nbr_top_y,
+    input  wire [ 127:0] nbr_left_y,
+    input  wire [   7:0] nbr_topleft_y,
     input  wire [   1:0] nbr_top_kind,
     input  wire [   1:0] nbr_left_kind,
     input  wire [  15:0] nbr_top_i4mode,
@@ -42,6 +49,13 @@ module tq_cost (
     input  wire [  19:0] nbr_top_nz,
     input  wire [  19:0] nbr_left_nz,
     input  wire          nbr_wb_busy,
+    // SPP ranking
+    output wire [   3:0] cost_spp_blk,
+    input  wire [   3:0] pre_spp_m1,
+    input  wire [   3:0] pre_spp_m2,
+    input  wire          pre_spp_has2,
+    input  wire [  10:0] pre_spp_c1,
+    input  wire [  10:0] pre_spp_c2,
     // write-back
     output wire          cost_wb_valid,
     output wire [ 127:0] cost_wb_bottom_y,
@@ -180,6 +194,9 @@ module tq_cost (
   wire [2:0] i16_count;
   wire [COST_W-1:0] lr_mb_i4;
   wire [RATE_W-1:0] mb_i16_bits;
+  wire mb_pruned;
+  wire mb_early;
+  wire mb_nbr_exit;
 
   // State and abort views for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -202,6 +219,8 @@ module tq_cost (
       .nbr_avail       (nbr_avail),
       .ws_lambda       (ws_lambda),
       .ws_modebits0    (ws_modebits0),
+      .ws_policy       (ws_policy),
+      .ws_thr2         (ws_thr2),
       .mb_state        (mb_state),
       .mb_setup        (mb_setup),
       .st_add          (st_add),
@@ -224,7 +243,10 @@ module tq_cost (
       .i16_list        (i16_list),
       .i16_count       (i16_count),
       .lr_mb_i4        (lr_mb_i4),
-      .mb_i16_bits     (mb_i16_bits)
+      .mb_i16_bits     (mb_i16_bits),
+      .mb_pruned       (mb_pruned),
+      .mb_early        (mb_early),
+      .mb_nbr_exit     (mb_nbr_exit)
   );
 
   assign cost_mb_abort = abort_now;
@@ -241,6 +263,7 @@ module tq_cost (
   // Issue stage (predictor request) and TQR input stage
   // ===========================================================================
   reg        issue_valid_p1;
+  reg        issue_satd_p1;
   reg        issue_i16_p1;
   reg        issue_pass2_p1;
   reg        issue_slot_p1;
@@ -249,6 +272,7 @@ module tq_cost (
   reg  [3:0] issue_raster_p1;
 
   reg        issue_valid_p2;
+  reg        issue_satd_p2;
   reg        issue_i16_p2;
   reg        issue_pass2_p2;
   reg        issue_slot_p2;
@@ -282,6 +306,7 @@ module tq_cost (
   end
 
   always @(posedge clk) begin
+    issue_satd_p2   <= issue_satd_p1;
     issue_i16_p2    <= issue_i16_p1;
     issue_pass2_p2  <= issue_pass2_p1;
     issue_slot_p2   <= issue_slot_p1;
@@ -310,7 +335,7 @@ module tq_cost (
   tq_tqr u_tqr (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (issue_valid_p2),
+      .in_valid (issue_valid_p2 && !issue_satd_p2),
       .in_tag   (issue_tag_p2),
       .in_pass2 (issue_pass2_p2),
       .in_dcmode(issue_i16_p2 ? DCMODE_LUMA : DCMODE_NONE),
@@ -423,6 +448,77 @@ module tq_cost (
   end
 
   // ===========================================================================
+  // I16 SATD (pruned policy)
+  // ===========================================================================
+  // Every available mode's blocks go to the predictor and then to the SATD unit
+  // instead of the TQR loop. The least-SATD mode alone then runs the I16
+  // sequencer.
+  reg        satd_run;
+  reg  [1:0] satd_index;
+  reg  [3:0] satd_blk;
+  reg        satd_go;
+  reg  [1:0] satd_best;
+
+  wire       satd_issue = satd_run;
+  wire [2:0] satd_index_last = i16_count - 3'd1;
+  wire       satd_final = (satd_blk == 4'd15) && (satd_index == satd_index_last[1:0]);
+  wire [1:0] satd_issue_mode = i16_list[2*satd_index+:2];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      satd_run   <= 1'b0;
+      satd_index <= 2'd0;
+      satd_blk   <= 4'd0;
+    end else if (mb_setup) begin
+      satd_run   <= 1'b0;
+      satd_index <= 2'd0;
+      satd_blk   <= 4'd0;
+    end else if (luma_go && mb_pruned) begin
+      satd_run <= 1'b1;
+    end else if (satd_run) begin
+      satd_blk <= satd_blk + 4'd1;
+      if (satd_blk == 4'd15) satd_index <= satd_index + 2'd1;
+      if (satd_final) satd_run <= 1'b0;
+    end
+  end
+
+  wire        satd_done;
+  wire [ 1:0] satd_mode;
+  wire [79:0] satd_value;
+
+  tq_cost_satd u_satd (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .satd_clear       (mb_setup),
+      .satd_in_valid    (issue_valid_p2 && issue_satd_p2),
+      .satd_in_mode     (issue_mode_p2[1:0]),
+      .satd_in_blk      (issue_raster_p2),
+      .satd_in_mode_last(issue_raster_p2 == 4'd15),
+      .satd_in_last     (issue_last_p2),
+      .satd_in_pred     (ipred_l_pred),
+      .satd_in_src      (pre_src_l),
+      .satd_done        (satd_done),
+      .satd_mode        (satd_mode),
+      .satd_value       (satd_value)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      satd_go <= 1'b0;
+    end else begin
+      satd_go <= satd_done && mb_pruned;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (satd_done) satd_best <= satd_mode;
+  end
+
+  wire              i16_go = mb_pruned ? satd_go : luma_go;
+  wire [       7:0] i16_run_list = mb_pruned ? {4{satd_best}} : i16_list;
+  wire [       2:0] i16_run_count = mb_pruned ? 3'd1 : i16_count;
+
+  // ===========================================================================
   // I16 modes
   // ===========================================================================
   wire              i16_issue;
@@ -450,10 +546,10 @@ module tq_cost (
       .clk           (clk),
       .rst_n         (rst_n),
       .mb_setup      (mb_setup),
-      .luma_go       (luma_go),
+      .luma_go       (i16_go),
       .i16_stop      (abort_now),
-      .i16_list      (i16_list),
-      .i16_count     (i16_count),
+      .i16_list      (i16_run_list),
+      .i16_count     (i16_run_count),
       .mb_i16_bits   (mb_i16_bits),
       .avail_a       (avail_a),
       .avail_b       (avail_b),
@@ -512,6 +608,11 @@ module tq_cost (
   wire [     127:0] best4_rec;
   wire [       2:0] i4_buf;
   wire              i4_finished;
+  wire              i4_cut;
+  wire              list_req;
+  wire [       3:0] list_blk;
+  wire              list_valid;
+  wire [       8:0] list_mask;
   wire [COST_W-1:0] i4_cost;
   wire [      79:0] i4_counts;
   wire [      63:0] i4_modes_r;
@@ -531,7 +632,11 @@ module tq_cost (
       .mb_setup       (mb_setup),
       .i4_stop        (abort_now),
       .i16_issued     (i16_issue_done && !i16_run),
+      .i16_done       (i16_done),
+      .best16_cost    (best16_cost),
       .lr_mb_i4       (lr_mb_i4),
+      .mb_pruned      (mb_pruned),
+      .mb_early       (mb_early),
       .avail_a        (avail_a),
       .avail_b        (avail_b),
       .avail_d        (avail_d),
@@ -564,6 +669,10 @@ module tq_cost (
       .i4_iss_last    (i4_iss_last),
       .i4_iss_raster  (i4_iss_raster),
       .blk_ctx        (blk_ctx),
+      .list_req       (list_req),
+      .list_blk       (list_blk),
+      .list_valid     (list_valid),
+      .list_mask      (list_mask),
       .commit_pending (commit_pending),
       .i4_blk         (i4_blk),
       .i4_raster      (i4_raster),
@@ -571,6 +680,7 @@ module tq_cost (
       .best4_rec      (best4_rec),
       .i4_buf         (i4_buf),
       .i4_finished    (i4_finished),
+      .i4_cut         (i4_cut),
       .i4_cost        (i4_cost),
       .i4_counts      (i4_counts),
       .i4_modes_r     (i4_modes_r),
@@ -585,6 +695,43 @@ module tq_cost (
       .mb_mode        (mb_mode)
   );
 
+  // ===========================================================================
+  // Pruned-policy I4 lists
+  // ===========================================================================
+  tq_cost_prune u_prune (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .mb_setup       (mb_setup),
+      .mb_nbr_exit    (mb_nbr_exit),
+      .ws_thr0        (ws_thr0),
+      .ws_thr1        (ws_thr1),
+      .avail_a        (avail_a),
+      .avail_b        (avail_b),
+      .avail_d        (avail_d),
+      .nbr_top_y      (nbr_top_y),
+      .nbr_left_y     (nbr_left_y),
+      .nbr_topleft_y  (nbr_topleft_y),
+      .nbr_top_kind   (nbr_top_kind),
+      .nbr_left_kind  (nbr_left_kind),
+      .nbr_top_i4mode (nbr_top_i4mode),
+      .nbr_left_i4mode(nbr_left_i4mode),
+      .cost_spp_blk   (cost_spp_blk),
+      .pre_spp_m1     (pre_spp_m1),
+      .pre_spp_m2     (pre_spp_m2),
+      .pre_spp_has2   (pre_spp_has2),
+      .pre_spp_c1     (pre_spp_c1),
+      .pre_spp_c2     (pre_spp_c2),
+      .list_blk       (list_blk),
+      .list_req       (list_req),
+      .commit         (commit_pending),
+      .commit_raster  (i4_raster),
+      .commit_mode    (best4_mode),
+      .commit_rec     (best4_rec),
+      .chain_modes    (i4_modes_r),
+      .list_valid     (list_valid),
+      .list_mask      (list_mask)
+  );
+
   assign i4_done            = i4_finished;
   assign cost_la_take       = i16_take || i4_start;
   assign cost_ip_commit     = commit_pending;
@@ -596,12 +743,20 @@ module tq_cost (
     if (!rst_n) begin
       issue_valid_p1 <= 1'b0;
     end else begin
-      issue_valid_p1 <= i16_issue || i4_issue;
+      issue_valid_p1 <= satd_issue || i16_issue || i4_issue;
     end
   end
 
   always @(posedge clk) begin
-    if (i16_issue) begin
+    issue_satd_p1 <= satd_issue;
+    if (satd_issue) begin
+      issue_i16_p1    <= 1'b1;
+      issue_pass2_p1  <= 1'b0;
+      issue_slot_p1   <= 1'b0;
+      issue_last_p1   <= satd_final;
+      issue_mode_p1   <= {2'd0, satd_issue_mode};
+      issue_raster_p1 <= satd_blk;
+    end else if (i16_issue) begin
       issue_i16_p1    <= 1'b1;
       issue_pass2_p1  <= i16_iss_pass2;
       issue_slot_p1   <= i16_iss_slot;
@@ -655,6 +810,7 @@ module tq_cost (
       .st_drop       (cost_mb_drop),
       .i4_cost       (i4_cost),
       .i4_buf        (i4_buf),
+      .i4_cut        (i4_cut),
       .i4_counts     (i4_counts),
       .i4_modes_r    (i4_modes_r),
       .i4_mpm_flags  (i4_mpm_flags),
@@ -725,9 +881,12 @@ module tq_cost (
   assign cost_wb_right_cr = pool_wb_right_cr;
 
   // Lists 1 to 5 serve the chroma and inter paths; the DC component and tag,
-  // and the last scan position, are not needed here.
+  // and the last scan position, are not needed here. DC is always available, so
+  // the last SATD mode index fits two bits.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = ^{ws_mf[1535:256], ws_ls[1535:256], dc_comp, dc_tag, rate_last, i4_raster};
+  wire unused_ok = ^{
+    ws_mf[1535:256], ws_ls[1535:256], dc_comp, dc_tag, rate_last, satd_index_last[2]
+  };
 
   // Decision views read only by the bound checker
   wire unused_views = ^{
@@ -746,7 +905,8 @@ module tq_cost (
     mb_cost_i4,
     mb_cost_i16,
     win_cost,
-    win_type
+    win_type,
+    satd_value
   };
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -16,6 +16,8 @@ module tq_cost_ctrl (
     input  wire [ 3:0] nbr_avail,
     input  wire [15:0] ws_lambda,
     input  wire [31:0] ws_modebits0,
+    input  wire        ws_policy,
+    input  wire [31:0] ws_thr2,
     output reg  [ 3:0] mb_state,
     output wire        mb_setup,
     output wire        st_add,
@@ -38,7 +40,10 @@ module tq_cost_ctrl (
     output reg  [ 7:0] i16_list,
     output reg  [ 2:0] i16_count,
     output reg  [31:0] lr_mb_i4,
-    output reg  [15:0] mb_i16_bits
+    output reg  [15:0] mb_i16_bits,
+    output reg         mb_pruned,
+    output reg         mb_early,
+    output reg         mb_nbr_exit
 );
 
   `include "tq_defs.vh"
@@ -48,6 +53,8 @@ module tq_cost_ctrl (
   localparam integer LR_FULL_W = TQ_LAMBDA_BITS + TQ_RATE_BITS;
   localparam integer MBI16_LSB = 24;
   localparam integer MBI4_LSB = 16;
+  localparam integer THR2_EARLY = 0;
+  localparam integer THR2_NBR_EXIT = 1;
 
 
   // MB states
@@ -232,9 +239,23 @@ module tq_cost_ctrl (
     end
   end
 
-  // Product bits below the shift and the I4 mode-bit fields are not used here
+  // Policy of the MB; the exits exist only in the pruned policy
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mb_pruned   <= 1'b0;
+      mb_early    <= 1'b0;
+      mb_nbr_exit <= 1'b0;
+    end else if (mb_setup) begin
+      mb_pruned   <= ws_policy;
+      mb_early    <= ws_policy && ws_thr2[THR2_EARLY];
+      mb_nbr_exit <= ws_policy && ws_thr2[THR2_NBR_EXIT];
+    end
+  end
+
+  // Product bits below the shift, the I4 mode-bit fields and the THR2 bits
+  // above the two enables are not used here
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = ^{lr_mb_full[TQ_LR_SHIFT-1:0], ws_modebits0[MBI4_LSB-1:0]};
+  wire unused_ok = ^{lr_mb_full[TQ_LR_SHIFT-1:0], ws_modebits0[MBI4_LSB-1:0], ws_thr2[31:2]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign mb_setup  = (mb_state == ST_START);

@@ -8,7 +8,11 @@ module tq_cost_i4 (
     input  wire         mb_setup,
     input  wire         i4_stop,
     input  wire         i16_issued,
+    input  wire         i16_done,
+    input  wire [ 31:0] best16_cost,
     input  wire [ 31:0] lr_mb_i4,
+    input  wire         mb_pruned,
+    input  wire         mb_early,
     input  wire         avail_a,
     input  wire         avail_b,
     input  wire         avail_d,
@@ -43,6 +47,11 @@ module tq_cost_i4 (
     output wire         i4_iss_last,
     output wire [  3:0] i4_iss_raster,
     output reg  [  1:0] blk_ctx,
+    // pruned-policy list
+    output wire         list_req,
+    output wire [  3:0] list_blk,
+    input  wire         list_valid,
+    input  wire [  8:0] list_mask,
     // commit
     output reg          commit_pending,
     output reg  [  3:0] i4_blk,
@@ -51,6 +60,7 @@ module tq_cost_i4 (
     output reg  [127:0] best4_rec,
     output reg  [  2:0] i4_buf,
     output reg          i4_finished,
+    output reg          i4_cut,
     output reg  [ 31:0] i4_cost,
     output wire [ 79:0] i4_counts,
     output wire [ 63:0] i4_modes_r,
@@ -181,7 +191,8 @@ module tq_cost_i4 (
   wire [8:0] sel_mask = {
     sel_left, sel_top, sel_all, sel_all, sel_all, sel_top, 1'b1, sel_left, sel_top
   };
-  wire [8:0] i4_modes = (i4_first || i4_commit_now) ? sel_mask : i4_left;
+  wire [8:0] full_modes = (i4_first || i4_commit_now) ? sel_mask : i4_left;
+  wire [8:0] i4_modes = mb_pruned ? (list_valid ? list_mask : i4_left) : full_modes;
 
   reg [3:0] i4_next_mode;
   integer q;
@@ -194,9 +205,25 @@ module tq_cost_i4 (
   end
 
   wire [8:0] i4_rest_modes = i4_modes & ~(9'd1 << i4_next_mode);
-  assign i4_start = i16_issued && !i4_run && !i4_finished && pool_la_valid && !i4_have_buf;
+  // Early termination compares against the finished I16 cost, so that chain waits for it
+  wire i4_may_start = (mb_pruned && mb_early) ? i16_done : i16_issued;
+  assign i4_start = i4_may_start && !i4_run && !i4_finished && pool_la_valid && !i4_have_buf;
+
+  // Pruned policy: a block's list arrives two cycles after the previous commit,
+  // or after the chain start for block 0. The chain ends there after block 15, a
+  // stop or an early termination.
+  reg  prune_wait;
+  reg  prune_end;
+  reg  early_over;
+  wire prune_cut = prune_wait && early_over;
+  wire prune_go = mb_pruned && i4_run && list_valid && !(prune_wait && prune_end) && !prune_cut;
+  wire prune_finish = mb_pruned && i4_run && list_valid && prune_wait && (prune_end || prune_cut);
+
   // A stop ends the chain at the next block commit, after which no block is issued
-  assign i4_issue = i4_run && (i4_issuing || (i4_commit_now && i4_blk != 4'd15 && !i4_stop));
+  wire full_go = !mb_pruned && i4_commit_now && i4_blk != 4'd15 && !i4_stop;
+  assign i4_issue = i4_run && (i4_issuing || full_go || prune_go);
+  assign list_req = mb_pruned && (i4_start || i4_commit_now);
+  assign list_blk = i4_first ? i4_blk : i4_blk + 4'd1;
   reg ctx_load;
 
   always @(posedge clk or negedge rst_n) begin
@@ -209,6 +236,9 @@ module tq_cost_i4 (
       i4_finished <= 1'b0;
       i4_have_buf <= 1'b0;
       i4_buf      <= 3'd0;
+      i4_cut      <= 1'b0;
+      prune_wait  <= 1'b0;
+      prune_end   <= 1'b0;
     end else if (mb_setup) begin
       i4_run      <= 1'b0;
       i4_issuing  <= 1'b0;
@@ -216,20 +246,32 @@ module tq_cost_i4 (
       i4_first    <= 1'b1;
       i4_finished <= 1'b0;
       i4_have_buf <= 1'b0;
+      i4_cut      <= 1'b0;
+      prune_wait  <= 1'b0;
+      prune_end   <= 1'b0;
     end else begin
       if (i4_start) begin
         i4_run      <= 1'b1;
-        i4_issuing  <= 1'b1;
+        i4_issuing  <= !mb_pruned;
         i4_first    <= 1'b1;
         i4_have_buf <= 1'b1;
         i4_buf      <= pool_la_id;
       end
       if (i4_commit_now) begin
         i4_blk <= i4_blk + 4'd1;
-        if (i4_blk == 4'd15 || i4_stop) begin
+        if (mb_pruned) begin
+          prune_wait <= 1'b1;
+          prune_end  <= (i4_blk == 4'd15) || i4_stop;
+        end else if (i4_blk == 4'd15 || i4_stop) begin
           i4_run      <= 1'b0;
           i4_finished <= 1'b1;
         end
+      end
+      if (mb_pruned && list_valid) prune_wait <= 1'b0;
+      if (prune_finish) begin
+        i4_run      <= 1'b0;
+        i4_finished <= 1'b1;
+        i4_cut      <= prune_cut;
       end
       if (i4_issue) begin
         i4_first   <= 1'b0;
@@ -243,7 +285,7 @@ module tq_cost_i4 (
     if (!rst_n) begin
       ctx_load <= 1'b0;
     end else begin
-      ctx_load <= i4_issue && (i4_first || i4_commit_now);
+      ctx_load <= i4_issue && (mb_pruned ? list_valid : (i4_first || i4_commit_now));
     end
   end
 
@@ -382,6 +424,32 @@ module tq_cost_i4 (
     end
     if (i4_finished) begin
       i4_cost <= cost_add(i4_sum, lr_mb_i4);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Early termination
+  // ---------------------------------------------------------------------------
+  // The saturated LR(mb_i4) + sum of J exceeds the I16 cost exactly when the sum
+  // exceeds their difference, unless the I16 cost is below LR(mb_i4) (always
+  // over) or saturated (never over). The sum of a commit is compared in the
+  // next cycle, so the result is ready with the list.
+  reg  [COST_W-1:0] early_limit;
+  reg               early_always;
+  reg               early_never;
+  wire [  COST_W:0] early_diff = {1'b0, best16_cost} - {1'b0, lr_mb_i4};
+
+  always @(posedge clk) begin
+    early_limit  <= early_diff[COST_W-1:0];
+    early_always <= early_diff[COST_W];
+    early_never  <= (best16_cost == COST_MAX);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_over <= 1'b0;
+    end else begin
+      early_over <= mb_pruned && mb_early && (early_always || (!early_never && i4_sum > early_limit));
     end
   end
 

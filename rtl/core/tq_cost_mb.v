@@ -14,6 +14,7 @@ module tq_cost_mb (
     // luma results
     input  wire [ 31:0] i4_cost,
     input  wire [  2:0] i4_buf,
+    input  wire         i4_cut,
     input  wire [ 79:0] i4_counts,
     input  wire [ 63:0] i4_modes_r,
     input  wire [ 15:0] i4_mpm_flags,
@@ -119,6 +120,8 @@ module tq_cost_mb (
   reg               choose_inter;
   reg               choose_i4;
 
+  wire              i4_wins = !i4_cut && (mb_cost_i4 <= mb_cost_i16);
+
   // Inter types sit below both intra types, so an inter tie wins
   wire              inter_wins = inter_p_valid && (inter_p_cost <= intra_cost);
 
@@ -127,11 +130,12 @@ module tq_cost_mb (
       mb_cost_i4  <= cost_add(i4_cost, inter_c_cost);
       mb_cost_i16 <= cost_add(best16_cost, inter_c_cost);
     end
-    // I_NxN sits below I_16x16 in the tie order
+    // I_NxN sits below I_16x16 in the tie order. A chain cut by early
+    // termination leaves I_16x16 as the intra choice.
     if (st_intra) begin
-      choose_i4  <= (mb_cost_i4 <= mb_cost_i16);
-      intra_cost <= (mb_cost_i4 <= mb_cost_i16) ? mb_cost_i4 : mb_cost_i16;
-      intra_type <= (mb_cost_i4 <= mb_cost_i16) ? TQ_MB_I4 : TQ_MB_I16;
+      choose_i4  <= i4_wins;
+      intra_cost <= i4_wins ? mb_cost_i4 : mb_cost_i16;
+      intra_type <= i4_wins ? TQ_MB_I4 : TQ_MB_I16;
     end
     if (st_choose) begin
       choose_inter <= inter_wins;

@@ -221,6 +221,7 @@ module tq_top (
   wire cost_s2_release;
   wire cost_s2_drop;
   wire [3:0] cost_src_blk;
+  wire [3:0] cost_spp_blk;
   wire cost_wb_valid;
   wire [TQ_BLK_W-1:0] cost_wb_bottom_y;
   wire [TQ_BLK_W-1:0] cost_wb_right_y;
@@ -348,16 +349,12 @@ module tq_top (
   wire out_dq_retire;
   wire [QID_W-1:0] out_dq_qid;
 
-  // Unit outputs without a consumer. The pruned policy is not built, so its thresholds
-  // and the policy bit are not read. The predictor's valid flags, the picture size and
+  // Unit outputs without a consumer. The predictor's valid flags, the picture size and
   // the queue entry are implied by the sequencers, and each unit has its own copy of the
   // stage-2 slot.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = ^{
-    ws_thr0,
-    ws_thr1,
-    ws_thr2,
-    ws_policy,
+    cost_spp_blk,
     ws_width,
     ws_height,
     ws_qid,
@@ -649,6 +646,10 @@ module tq_top (
       .ws_last           (ws_last),
       .ws_round_intra    (ws_round_intra),
       .ws_modebits0      (ws_modebits0),
+      .ws_thr0           (ws_thr0),
+      .ws_thr1           (ws_thr1),
+      .ws_thr2           (ws_thr2),
+      .ws_policy         (ws_policy),
       .ws_ptype          (ws_ptype),
       .ws_stream         (ws_stream),
       .ws_tag            (ws_tag),
@@ -657,6 +658,9 @@ module tq_top (
       .ws_slice          (ws_slice),
       .ws_gen            (ws_gen),
       .nbr_avail         (nbr_avail),
+      .nbr_top_y         (nbr_top_y),
+      .nbr_left_y        (nbr_left_y),
+      .nbr_topleft_y     (nbr_topleft_y),
       .nbr_top_kind      (nbr_top_kind),
       .nbr_left_kind     (nbr_left_kind),
       .nbr_top_i4mode    (nbr_top_i4mode),
@@ -664,6 +668,13 @@ module tq_top (
       .nbr_top_nz        (nbr_top_nz),
       .nbr_left_nz       (nbr_left_nz),
       .nbr_wb_busy       (nbr_wb_busy),
+      // pre-analysis does not rank the blocks yet, so the pruned policy cannot run here
+      .cost_spp_blk      (cost_spp_blk),
+      .pre_spp_m1        (4'd0),
+      .pre_spp_m2        (4'd0),
+      .pre_spp_has2      (1'b0),
+      .pre_spp_c1        (11'd0),
+      .pre_spp_c2        (11'd0),
       .cost_wb_valid     (cost_wb_valid),
       .cost_wb_bottom_y  (cost_wb_bottom_y),
       .cost_wb_right_y   (cost_wb_right_y),

@@ -15,11 +15,14 @@ rtl/core/tq_cost_rate.v
 rtl/core/tq_cost_ssd.v
 rtl/core/tq_cost_i16.v
 rtl/core/tq_cost_i4.v
+rtl/core/tq_cost_prune.v
+rtl/core/tq_cost_satd.v
 rtl/core/tq_cost_mb.v
 rtl/core/tq_cost_ctrl.v
 rtl/core/tq_cost.v
 rtl/core/tq_pool.v
 dv/sva/tq_cost_chk.sv
+dv/sva/tq_cost_satd_chk.sv
 dv/sva/tq_tqr_chk.sv
 dv/sva/tq_ipred_chk.sv
 dv/sva/tq_pool_chk.sv

@@ -27,6 +27,8 @@ module tb_cost_seq;
     tq_bank_cfg              cfg;
     int                      variant;
     int                      qp;
+    bit                      pruned;
+    int                      thr           [  3];
     int                      src           [256];
 
     // neighbor context
@@ -83,6 +85,16 @@ module tb_cost_seq;
     int                      i4_nz         [ 16];
     int                      i4_mask       [ 16];
     longint unsigned         i4_cost;
+    int                      i4_blocks;
+    bit                      i4_cut;
+
+    // SPP ranking by raster block, and the SATD of each I16 mode
+    int                      spp_m1        [ 16];
+    int                      spp_m2        [ 16];
+    bit                      spp_has2      [ 16];
+    int                      spp_c1        [ 16];
+    int                      spp_c2        [ 16];
+    int                      i16_satd      [  4];
 
     // I16 reference
     int                      i16_mask;
@@ -128,6 +140,10 @@ module tb_cost_seq;
   logic [639:0] ws_last;
   logic [7:0] ws_round_intra;
   logic [31:0] ws_modebits0;
+  logic [31:0] ws_thr0;
+  logic [31:0] ws_thr1;
+  logic [31:0] ws_thr2;
+  logic ws_policy;
   logic ws_ptype;
   logic [2:0] ws_stream;
   logic [3:0] ws_tag;
@@ -154,6 +170,12 @@ module tb_cost_seq;
   logic [19:0] nbr_top_nz;
   logic [19:0] nbr_left_nz;
   logic nbr_wb_busy;
+  wire [3:0] cost_spp_blk;
+  logic [3:0] pre_spp_m1;
+  logic [3:0] pre_spp_m2;
+  logic pre_spp_has2;
+  logic [10:0] pre_spp_c1;
+  logic [10:0] pre_spp_c2;
 
   wire cost_wb_valid;
   wire [127:0] cost_wb_bottom_y;
@@ -258,6 +280,11 @@ module tb_cost_seq;
   wire cost_perf_done;
   wire [15:0] cost_perf_cycles;
   logic [127:0] src_blocks[16];
+  logic [3:0] spp_m1[16];
+  logic [3:0] spp_m2[16];
+  logic spp_has2[16];
+  logic [10:0] spp_c1[16];
+  logic [10:0] spp_c2[16];
 
   always #1 clk = ~clk;
 
@@ -286,6 +313,10 @@ module tb_cost_seq;
       .ws_last           (ws_last),
       .ws_round_intra    (ws_round_intra),
       .ws_modebits0      (ws_modebits0),
+      .ws_thr0           (ws_thr0),
+      .ws_thr1           (ws_thr1),
+      .ws_thr2           (ws_thr2),
+      .ws_policy         (ws_policy),
       .ws_ptype          (ws_ptype),
       .ws_stream         (ws_stream),
       .ws_tag            (ws_tag),
@@ -294,6 +325,9 @@ module tb_cost_seq;
       .ws_slice          (ws_slice),
       .ws_gen            (ws_gen),
       .nbr_avail         (nbr_avail),
+      .nbr_top_y         (nbr_top_y),
+      .nbr_left_y        (nbr_left_y),
+      .nbr_topleft_y     (nbr_topleft_y),
       .nbr_top_kind      (nbr_top_kind),
       .nbr_left_kind     (nbr_left_kind),
       .nbr_top_i4mode    (nbr_top_i4mode),
@@ -301,6 +335,12 @@ module tb_cost_seq;
       .nbr_top_nz        (nbr_top_nz),
       .nbr_left_nz       (nbr_left_nz),
       .nbr_wb_busy       (nbr_wb_busy),
+      .cost_spp_blk      (cost_spp_blk),
+      .pre_spp_m1        (pre_spp_m1),
+      .pre_spp_m2        (pre_spp_m2),
+      .pre_spp_has2      (pre_spp_has2),
+      .pre_spp_c1        (pre_spp_c1),
+      .pre_spp_c2        (pre_spp_c2),
       .cost_wb_valid     (cost_wb_valid),
       .cost_wb_bottom_y  (cost_wb_bottom_y),
       .cost_wb_right_y   (cost_wb_right_y),
@@ -573,6 +613,165 @@ module tb_cost_seq;
     end
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Pruned-policy reference, written from the algorithm chapter
+  // ---------------------------------------------------------------------------
+  // SPP cost of one mode over source pixels a..p, raster order
+  function automatic int spp_cost(input int s[16], input int mode);
+    int a = s[0], b = s[1], c = s[2], d = s[3], e = s[4], f = s[5], g = s[6], h = s[7];
+    int i = s[8], j = s[9], k = s[10], l = s[11], mm = s[12], n = s[13], o = s[14], p = s[15];
+    case (mode)
+      0: return abs_int(a - mm) + abs_int(b - n) + abs_int(c - o) + abs_int(d - p) +
+                abs_int(e - mm) + abs_int(d - l);
+      1: return abs_int(a - d) + abs_int(e - h) + abs_int(i - l) + abs_int(mm - p) +
+                abs_int(b - d) + abs_int(mm - o);
+      2: return abs_int(a - p) + abs_int(d - mm) + abs_int(f - p) + abs_int(g - mm) +
+                abs_int(e - l) + abs_int(h - i);
+      3: return abs_int(d - mm) + abs_int(c - i) + abs_int(h - n) + abs_int(j - d) +
+                abs_int(g - mm);
+      4: return abs_int(a - p) + abs_int(b - l) + abs_int(e - o) + abs_int(f - p) +
+                abs_int(a - k);
+      5: return abs_int(a - j) + abs_int(e - n) + abs_int(b - k) + abs_int(f - o) +
+                abs_int(c - l) + abs_int(g - p);
+      6: return abs_int(a - g) + abs_int(b - h) + abs_int(e - k) + abs_int(f - l) +
+                abs_int(i - o) + abs_int(j - p);
+      7: return abs_int(b - i) + abs_int(f - mm) + abs_int(c - j) + abs_int(g - n) +
+                abs_int(d - k) + abs_int(h - n);
+      default: return abs_int(d - f) + abs_int(c - e) + abs_int(h - j) + abs_int(g - i) +
+                abs_int(l - n) + abs_int(k - mm);
+    endcase
+  endfunction
+
+  // Mode availability of a block with every earlier block of the MB counted as coded
+  function automatic int block_av(seq_mb m, int raster);
+    int bx = raster % 4;
+    int by = raster / 4;
+    int av = 0;
+    av[AV_LEFT] = (bx > 0) || m.av[AV_LEFT];
+    av[AV_TOP] = (by > 0) || m.av[AV_TOP];
+    if (bx > 0 && by > 0) av[AV_TOPLEFT] = 1;
+    else if (bx > 0) av[AV_TOPLEFT] = m.av[AV_TOP];
+    else if (by > 0) av[AV_TOPLEFT] = m.av[AV_LEFT];
+    else av[AV_TOPLEFT] = m.av[AV_TOPLEFT];
+    return av;
+  endfunction
+
+  function automatic void ref_spp(seq_mb m);
+    for (int raster = 0; raster < 16; raster++) begin
+      int src[16];
+      int av = block_av(m, raster);
+      int best = -1, second = -1;
+      int cost[9];
+      take_block(m.src, 16, raster, src);
+      for (int mode = 0; mode < 9; mode++) begin
+        cost[mode] = spp_cost(src, mode);
+        if (!i4_mode_ok(mode, av)) continue;
+        if (best < 0 || cost[mode] < cost[best]) begin
+          second = best;
+          best   = mode;
+        end else if (second < 0 || cost[mode] < cost[second]) begin
+          second = mode;
+        end
+      end
+      m.spp_m1[raster]   = best;
+      m.spp_c1[raster]   = cost[best];
+      m.spp_has2[raster] = (second >= 0);
+      m.spp_m2[raster]   = (second >= 0) ? second : 0;
+      m.spp_c2[raster]   = (second >= 0) ? cost[second] : 0;
+    end
+  endfunction
+
+  // Position in the direction order 8, 1, 6, 4, 5, 0, 7, 3
+  function automatic bit modes_adjacent(int a, int b);
+    int order[8] = '{8, 1, 6, 4, 5, 0, 7, 3};
+    int pa = -1, pb = -1;
+    for (int i = 0; i < 8; i++) begin
+      if (order[i] == a) pa = i;
+      if (order[i] == b) pb = i;
+    end
+    return pa >= 0 && pb >= 0 && (pa - pb == 1 || pb - pa == 1);
+  endfunction
+
+  // Neighbor 4x4 mode before the DC substitution, -1 for none
+  function automatic int ref_raw_mode(seq_mb m, int x4, int y4, int mode[16]);
+    if (x4 >= 0 && y4 >= 0) return mode[4*y4+x4];
+    if (x4 < 0) return (m.av[AV_LEFT] && m.left_kind == NK_I4) ? m.left_mode[y4] : -1;
+    return (m.av[AV_TOP] && m.top_kind == NK_I4) ? m.top_mode[x4] : -1;
+  endfunction
+
+  int rule_hits[8] = '{default: 0};
+
+  // Candidate mask of one block under Table 5
+  function automatic int ref_list(seq_mb m, int raster, int top[8], int left[4], int topleft,
+                                  int av, int mpm);
+    int bx = raster % 4;
+    int by = raster / 4;
+    bit have_top = av[AV_TOP];
+    bit have_left = av[AV_LEFT];
+    bit have_all = have_top && have_left && av[AV_TOPLEFT];
+    int sh = abs_int(top[0] - top[1]) + abs_int(top[1] - top[2]) + abs_int(top[2] - top[3]);
+    int sv = abs_int(left[0] - left[1]) + abs_int(left[1] - left[2]) + abs_int(left[2] - left[3]);
+    int sc = abs_int(topleft - top[0]) + abs_int(topleft - left[0]);
+    int s = (have_top ? sh : 0) + (have_left ? sv : 0) + (have_all ? sc : 0);
+    int n = (have_top ? 3 : 0) + (have_left ? 3 : 0) + (have_all ? 2 : 0);
+    int t_mad = m.thr[0] & 'hFFFF;
+    int t_madh = (m.thr[0] >> 16) & 'hFFFF;
+    int t_madv = m.thr[1] & 'hFFFF;
+    int t_close = (m.thr[1] >> 16) & 'hFFFF;
+    int m1 = m.spp_m1[raster];
+    int m2 = m.spp_m2[raster];
+    int ma = ref_raw_mode(m, bx - 1, by, m.i4_mode);
+    int mb = ref_raw_mode(m, bx, by - 1, m.i4_mode);
+    int p = i4_mode_ok(mpm, av) ? mpm : 2;
+    int avail_count = 0;
+    for (int mode = 0; mode < 9; mode++) avail_count += i4_mode_ok(mode, av);
+    if (avail_count == 1) begin
+      rule_hits[1]++;
+      return 1 << 2;
+    end
+    if (n > 0 && s < t_mad * n) begin
+      rule_hits[2]++;
+      return 1 << m1;
+    end
+    if (have_top && sh < 3 * t_madh && (m1 == 0 || m1 == 3 || m1 == 7)) begin
+      rule_hits[3]++;
+      return 1 << m1;
+    end
+    if (have_left && sv < 3 * t_madv && (m1 == 1 || m1 == 8)) begin
+      rule_hits[4]++;
+      return 1 << m1;
+    end
+    if (m.thr[2][1] && ((ma >= 0 && ma == m1) || (mb >= 0 && mb == m1))) begin
+      rule_hits[5]++;
+      return 1 << m1;
+    end
+    if (m.spp_has2[raster] && m.spp_c2[raster] - m.spp_c1[raster] < t_close &&
+        modes_adjacent(m1, m2)) begin
+      rule_hits[6]++;
+      return 1 << m1;
+    end
+    rule_hits[7]++;
+    return (1 << m1) | (m.spp_has2[raster] ? (1 << m2) : 0) | (1 << p);
+  endfunction
+
+  // 16x16 SATD of one I16 prediction
+  function automatic int ref_satd(seq_mb m, input int pred[256]);
+    int dc[16], u[16];
+    int total = 0;
+    for (int raster = 0; raster < 16; raster++) begin
+      int src[16], pb[16], r[16], t[16];
+      take_block(m.src, 16, raster, src);
+      take_block(pred, 16, raster, pb);
+      for (int i = 0; i < 16; i++) r[i] = src[i] - pb[i];
+      hadamard4x4(r, t);
+      for (int i = 1; i < 16; i++) total += abs_int(t[i]);
+      dc[raster] = t[0] >>> 2;
+    end
+    hadamard4x4(dc, u);
+    for (int i = 0; i < 16; i++) total += abs_int(u[i]);
+    return total;
+  endfunction
+
   function automatic void ref_i4(seq_mb m);
     int mf[16], ls[16];
     longint unsigned total = 0;
@@ -582,6 +781,9 @@ module tb_cost_seq;
       m.i4_nz[i]   = 0;
     end
     for (int i = 0; i < 256; i++) m.i4_rec[i] = 0;
+    for (int i = 0; i < 16; i++) m.i4_mask[i] = 0;
+    m.i4_blocks = 0;
+    m.i4_cut = 0;
 
     for (int blk = 0; blk < 16; blk++) begin
       int raster = BLK_RASTER[blk];
@@ -601,14 +803,14 @@ module tb_cost_seq;
       mode_b = ref_nb_mode(m, bx, by - 1, m.i4_mode);
       if (mode_a < 0 || mode_b < 0) mpm = 2;
       else mpm = (mode_a < mode_b) ? mode_a : mode_b;
-      m.i4_mask[blk] = 0;
+      if (m.pruned) m.i4_mask[blk] = ref_list(m, raster, top, left, topleft, av, mpm);
+      else for (int mode = 0; mode < 9; mode++) if (i4_mode_ok(mode, av)) m.i4_mask[blk] |= 1 << mode;
 
       for (int mode = 0; mode < 9; mode++) begin
         int pred[16], lev[16], rec[16], nz[16];
         int rate;
         longint unsigned cost;
-        if (!i4_mode_ok(mode, av)) continue;
-        m.i4_mask[blk] |= 1 << mode;
+        if (!m.i4_mask[blk][mode]) continue;
         pred_i4(mode, top, left, topleft, av, pred);
         tqr_block(src, pred, mf, ls, m.qp, m.cfg.round_intra, 1'b0, 0, lev, rec);
         nz = m.i4_nz;
@@ -632,6 +834,13 @@ module tb_cost_seq;
       m.i4_nz[raster]   = best_nz;
       put_block(m.i4_rec, 16, raster, best_rec);
       total = sat_cost(total + best_cost);
+      m.i4_blocks++;
+      // early termination against the chosen I16 mode's luma cost
+      if (m.pruned && m.thr[2][0] &&
+          sat_cost(total + ref_lr(m, m.cfg.bits_mb_i4)) > m.i16_cost[m.i16_best]) begin
+        m.i4_cut = 1;
+        break;
+      end
     end
     m.i4_cost = sat_cost(total + ref_lr(m, m.cfg.bits_mb_i4));
   endfunction
@@ -639,18 +848,32 @@ module tb_cost_seq;
   function automatic void ref_i16(seq_mb m);
     int mf[16], ls[16];
     int top[16];
+    int satd_best;
     ref_tables(m, mf, ls);
     for (int i = 0; i < 16; i++) top[i] = m.top[i];
     m.i16_mask = 0;
     m.i16_best = -1;
+
+    // the pruned policy runs RD on the least-SATD mode alone
+    for (int mode = 0; mode < 4; mode++) begin
+      int pred[256];
+      m.i16_satd[mode] = 0;
+      if (!i16_mode_ok(mode, m.av)) continue;
+      m.i16_mask |= 1 << mode;
+      pred_i16(mode, top, m.left, m.topleft, m.av, pred);
+      m.i16_satd[mode] = ref_satd(m, pred);
+    end
+    satd_best = -1;
+    for (int mode = 0; mode < 4; mode++)
+    if (m.i16_mask[mode] && (satd_best < 0 || m.i16_satd[mode] < m.i16_satd[satd_best]))
+      satd_best = mode;
 
     for (int mode = 0; mode < 4; mode++) begin
       int pred[256];
       int dc_in[16], dc_lev[16], dc_out[16];
       int lev[16][16], rec[256], nz[16];
       int rate, ssd;
-      if (!i16_mode_ok(mode, m.av)) continue;
-      m.i16_mask |= 1 << mode;
+      if (!m.i16_mask[mode] || (m.pruned && mode != satd_best)) continue;
       pred_i16(mode, top, m.left, m.topleft, m.av, pred);
       for (int raster = 0; raster < 16; raster++) begin
         int src[16], pb[16];
@@ -692,7 +915,7 @@ module tb_cost_seq;
     longint unsigned i4_total = sat_cost(m.i4_cost + m.c_cost);
     longint unsigned i16_total = sat_cost(m.i16_cost[m.i16_best] + m.c_cost);
     int win_nz[16];
-    m.win_type = (i16_total < i4_total) ? MB_I16 : MB_I4;
+    m.win_type = (m.i4_cut || i16_total < i4_total) ? MB_I16 : MB_I4;
     m.win_cost = (m.win_type == MB_I16) ? i16_total : i4_total;
     if (m.win_type == MB_I16) win_nz = m.i16_nz;
     else win_nz = m.i4_nz;
@@ -856,8 +1079,16 @@ module tb_cost_seq;
     m.next_gap = (rand_range(0, 1) == 0) ? 0 : rand_range(1, 30);
     m.wb_busy = (rand_range(0, 1) == 0) ? rand_range(8, 40) : rand_range(1, 6);
 
-    ref_i4(m);
+    // policy and thresholds: small values so that every rule of the list fires
+    m.pruned = (rand_range(0, 1) == 1);
+    m.thr[0] = (rand_range(0, 12) << 16) | rand_range(0, 12);
+    m.thr[1] = (rand_range(0, 40) << 16) | rand_range(0, 12);
+    m.thr[2] = rand_range(0, 3);
+    if (rand_range(0, 7) == 0) m.thr[0] = 32'hFFFF_FFFF;
+
+    ref_spp(m);
     ref_i16(m);
+    ref_i4(m);
     ref_decide(m);
     last_made = m;
     return m;
@@ -896,6 +1127,10 @@ module tb_cost_seq;
     ws_modebits0 <= {
       m.cfg.bits_mb_i16[7:0], m.cfg.bits_mb_i4[7:0], m.cfg.bits_i4_rem[7:0], m.cfg.bits_i4_mpm[7:0]
     };
+    ws_thr0 <= m.thr[0];
+    ws_thr1 <= m.thr[1];
+    ws_thr2 <= m.thr[2];
+    ws_policy <= m.pruned;
     ws_ptype <= m.ptype[0];
     ws_stream <= m.stream[2:0];
     ws_tag <= m.tag[3:0];
@@ -910,6 +1145,11 @@ module tb_cost_seq;
       int block[16];
       take_block(m.src, 16, raster, block);
       src_blocks[raster] <= pack_pixels(block);
+      spp_m1[raster] <= 4'(m.spp_m1[raster]);
+      spp_m2[raster] <= 4'(m.spp_m2[raster]);
+      spp_has2[raster] <= m.spp_has2[raster];
+      spp_c1[raster] <= 11'(m.spp_c1[raster]);
+      spp_c2[raster] <= 11'(m.spp_c2[raster]);
     end
 
     nbr_avail <= m.av[3:0];
@@ -937,8 +1177,15 @@ module tb_cost_seq;
     end
   endtask
 
-  // source reads are combinational
+  // source and ranking reads are combinational
   always @* pre_src_l = src_blocks[cost_src_blk];
+  always @* begin
+    pre_spp_m1   = spp_m1[cost_spp_blk];
+    pre_spp_m2   = spp_m2[cost_spp_blk];
+    pre_spp_has2 = spp_has2[cost_spp_blk];
+    pre_spp_c1   = spp_c1[cost_spp_blk];
+    pre_spp_c2   = spp_c2[cost_spp_blk];
+  end
 
   // ---------------------------------------------------------------------------
   // Bench state
@@ -964,6 +1211,12 @@ module tb_cost_seq;
   int           won               [ 2];
   int           resets_in_mb = 0;
   int           longest = 0;
+  int           longest_pruned = 0;
+  int           luma_longest      [ 2] = '{0, 0};
+  bit           luma_seen;
+  int           pruned_mbs = 0;
+  int           cut_mbs = 0;
+  int           cut_last = 0;
   int           shortest = PERF_MAX;
   int           block_excess = -100;
   bit           trace = 0;
@@ -976,6 +1229,8 @@ module tb_cost_seq;
   bit           perf_seen;
   bit           ready_seen;
   int           commit_next;
+  longint       last_commit;
+  int           list_gap_max = 0;
   longint       first_req         [16];
   int           req_mask          [16];
   int           req_count         [16];
@@ -1040,6 +1295,7 @@ module tb_cost_seq;
     ws_lambda = '0;
     ws_round_intra = '0;
     ws_modebits0 = '0;
+    {ws_thr0, ws_thr1, ws_thr2, ws_policy} = '0;
     {ws_ptype, ws_stream, ws_tag, ws_mbx, ws_mby, ws_slice, ws_gen} = '0;
     {pre_s2_qid, pre_s2_flags, pre_s2_ncand} = '0;
     {nbr_avail, nbr_top_y, nbr_topright_y, nbr_topleft_y, nbr_left_y} = '0;
@@ -1089,6 +1345,7 @@ module tb_cost_seq;
         written = 0;
         perf_seen = 0;
         ready_seen = 0;
+        luma_seen = 0;
         commit_next = 0;
         i16_req_mask = 0;
         for (int i = 0; i < 16; i++) begin
@@ -1101,6 +1358,14 @@ module tb_cost_seq;
         inter_state = INTER_WAIT;
       end
       if (started && ipred_ready && !cost_mb_start) ready_seen = 1;
+
+      // luma work of the MB, from its start to the end of both luma sequences (a
+      // measurement only, read from the sequencer's done flags)
+      if (started && !luma_seen && u_cost.i16_done && u_cost.i4_done) begin
+        automatic int luma = int'(cycle - start_cycle);
+        luma_seen = 1;
+        if (luma > luma_longest[active.pruned]) luma_longest[active.pruned] = luma;
+      end
 
       // luma requests
       if (cost_ipl_valid) begin
@@ -1123,10 +1388,27 @@ module tb_cost_seq;
           i16_req_mask |= 1 << mode;
         end else begin
           check(active.i4_mask[blk][mode], $sformatf(
-                "MB %0d: I4 request of unavailable mode %0d, block %0d", active.id, mode, blk));
+                "MB %0d: I4 request of mode %0d, block %0d, outside the available or listed modes",
+                active.id,
+                mode,
+                blk
+                ));
           check(!req_mask[blk][mode], $sformatf(
                 "MB %0d: I4 mode %0d of block %0d requested twice", active.id, mode, blk));
-          if (first_req[blk] < 0) first_req[blk] = cycle;
+          if (first_req[blk] < 0) begin
+            first_req[blk] = cycle;
+            // a pruned list is formed at most 2 cycles after the previous commit,
+            // and its first request follows one cycle later
+            if (active.pruned && blk > 0) begin
+              check(cycle - last_commit <= 3, $sformatf(
+                    "MB %0d: block %0d requested %0d cycles after the previous commit",
+                    active.id,
+                    blk,
+                    cycle - last_commit
+                    ));
+              if (cycle - last_commit > list_gap_max) list_gap_max = int'(cycle - last_commit);
+            end
+          end
           req_mask[blk] |= 1 << mode;
           req_count[blk]++;
         end
@@ -1162,6 +1444,7 @@ module tb_cost_seq;
         if (cycle - first_req[blk] - req_count[blk] > block_excess)
           block_excess = int'(cycle - first_req[blk] - req_count[blk]);
         commit_next++;
+        last_commit = cycle;
       end
 
       // inter stand-in
@@ -1274,8 +1557,12 @@ module tb_cost_seq;
         automatic longint expected = cycle - start_cycle;
         if (expected > PERF_MAX) expected = PERF_MAX;
         if (!started || perf_seen) fail("cost_perf_done outside its MB");
-        check(commit_next == 16, $sformatf(
-              "MB %0d: decision after %0d commits", active.id, commit_next));
+        check(commit_next == active.i4_blocks, $sformatf(
+              "MB %0d: decision after %0d commits, expected %0d",
+              active.id,
+              commit_next,
+              active.i4_blocks
+              ));
         check(
             i16_req_mask == active.i16_mask, $sformatf(
             "MB %0d: I16 modes requested %h, available %h", active.id, i16_req_mask, active.i16_mask
@@ -1284,6 +1571,7 @@ module tb_cost_seq;
               "MB %0d: cost_perf_cycles %0d, measured %0d", active.id, cost_perf_cycles, expected));
         perf_seen = 1;
         if (expected > longest) longest = int'(expected);
+        if (active.pruned && expected > longest_pruned) longest_pruned = int'(expected);
         if (expected < shortest) shortest = int'(expected);
       end
 
@@ -1376,6 +1664,9 @@ module tb_cost_seq;
           if (trace) $display("%0d: stage 3 frees %0d and %0d", cycle, pool_lbuf, pool_cbuf);
           s3_held_l[pool_lbuf] = 0;
           won[pool_mb.win_type-MB_I4]++;
+          if (pool_mb.pruned) pruned_mbs++;
+          if (pool_mb.i4_cut) cut_mbs++;
+          if (pool_mb.i4_cut && pool_mb.i4_blocks == 16) cut_last++;
           retired++;
           last_progress = cycle;
           pool_state = POOL_IDLE;
@@ -1472,6 +1763,13 @@ module tb_cost_seq;
     $display("tb_cost_seq: I4 block latency at most modes + %0d cycles (budget modes + 16)",
              block_excess);
     $display("tb_cost_seq: a waiting MB was held %0d cycles by nbr_wb_busy", busy_held);
+    $display(
+        "tb_cost_seq: %0d pruned MBs, %0d stopped early (%0d after block 16), longest pruned MB %0d cycles, first request at most %0d cycles after a commit",
+        pruned_mbs, cut_mbs, cut_last, longest_pruned, list_gap_max);
+    $display("tb_cost_seq: list rules 1 to 7 taken %0d %0d %0d %0d %0d %0d %0d times", rule_hits[1],
+             rule_hits[2], rule_hits[3], rule_hits[4], rule_hits[5], rule_hits[6], rule_hits[7]);
+    $display("tb_cost_seq: luma work at most %0d cycles (full policy), %0d cycles (pruned policy)",
+             luma_longest[0], luma_longest[1]);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_cost_seq: failed");
     $finish;
