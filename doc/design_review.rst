@@ -66,7 +66,7 @@ Table 1. First review.
      - The pruned policy can issue a mode whose samples are unavailable
      - high
      - The availability mask applies to every source of candidate modes; DC stands in for an unavailable most probable mode
-     - ``tq_ipred_chk`` and ``tq_cost_chk`` check every issued mode in every test (full policy); the pruned policy is not built
+     - ``tq_ipred_chk`` and ``tq_cost_chk`` check every issued mode, the SATD pass included, in every test; unit ``tb_cost_seq`` runs both policies (no top-level pruned test yet)
    * - 8
      - The median MV predictor treats an available intra neighbor as unavailable
      - medium
@@ -81,7 +81,7 @@ Table 1. First review.
      - The pruned I4 loop has no cycles to form the next block's list
      - medium
      - Candidate list formed at most 2 cycles after the decision
-     - not covered: the pruned policy is not built
+     - ``tq_cost_chk`` (list within 2 cycles of each commit) and unit ``tb_cost_seq`` (first request of each block at most 3 cycles after the previous commit)
    * - 11
      - The table RAM is too small per bank and a wide word needs read-modify-write
      - medium

@@ -41,6 +41,8 @@ Cost          tq_cost        2     luma sequencer, I16 and I4 decisions, MB
               tq_cost_ctrl   2     per-MB control state machine
               tq_cost_i16    2     I16 sequence and decision
               tq_cost_i4     2     I4 chain
+              tq_cost_prune  2     pruned-policy I4 lists and reference
+                                   checks
               tq_cost_mb     2     MB decision and record fields
               tq_cost_rate   2     coefficient bits of one block
               tq_cost_ssd    2     SSD of one block
@@ -577,6 +579,29 @@ block ``k``'s winner does not supply are added while block ``k`` is in
 flight, so only the terms with its reconstruction remain. Early termination
 compares the accumulated cost after each decision and stops the chain at
 that decision.
+
+In the SATD pass the sequencer requests the 16 blocks of each available
+mode in raster order, one block a cycle, the modes in increasing number. The
+winner's RD then uses the I16 sequencer of the full policy with a list of one
+mode.
+
+``tq_cost_prune`` forms the I4 lists. While block ``k`` is in flight it
+prepares block ``k + 1`` in two stages: the first reads the reference
+samples, the neighbor modes and the SPP ranking, and the second sums the
+top-row and corner terms. In the cycle of block ``k``'s commit it adds the
+left-column terms, which it takes from the winner's reconstruction when
+block ``k`` is the left neighbor, that is when ``k + 1`` is odd. In the next cycle
+it compares the sums with the thresholds and selects the rule. The list is
+valid two cycles after the commit, and its first mode is requested one cycle
+later. The threshold products are formed once per MB by shifts and adds.
+Winner samples are kept as the bottom row of each block column, the right
+column of each block row and the bottom-right sample of each block.
+
+With early termination enabled, the I4 chain starts only when the I16 cost is
+final, because the first comparison needs it. The comparison after a commit
+is ready with the next list, so it adds no cycle. A stopped chain frees its
+I4 buffer at the MB decision like a losing alternative, and the MB is written
+back and handed off as I_16x16 unless an inter candidate wins.
 
 4.10 Switch bubbles
 -------------------

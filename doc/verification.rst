@@ -79,8 +79,11 @@ tb_tqr            tq_tqr against the model's transform, quantizer and DC
                   functions, slots interleaved, QP 0 and 51, resets
 tb_ipred          tq_ipred against the model's prediction functions, every
                   availability, plane at extreme edges, resets
-tb_cost_seq       the tq_cost sequencer with the real TQR, predictor and pool
-                  against a reference built from the model's functions
+tb_cost_seq       the tq_cost sequencer with the real TQR, predictor, SATD unit
+                  and pool against a reference built from the model's
+                  functions, both policies; the SPP ranking, I4 lists, SATD
+                  choice and early termination of the pruned policy are
+                  computed in the bench
 tb_cost_rate      tq_cost_rate and tq_cost_token against a rate function
                   written in the bench
 tb_regs           tq_regs against an expectation model of the register map,
