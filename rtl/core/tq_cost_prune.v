@@ -351,13 +351,9 @@ module tq_cost_prune (
   wire madv_pass = f1_madv_want && ({{(LIMIT_W - SIDE_W) {1'b0}}, f1_sv} < madv_limit);
   wire single = mad_pass || f1_madh_pass || madv_pass || f1_neighbor || f1_close;
 
-  wire [I4_MODES-1:0] full_list = one_hot(
-      f1_m1
-  ) | (f1_has2 ? one_hot(
-      f1_m2
-  ) : {I4_MODES{1'b0}}) | one_hot(
-      f1_p
-  );
+  wire [I4_MODES-1:0] m1_bit = one_hot(f1_m1);
+  wire [I4_MODES-1:0] m2_bit = f1_has2 ? one_hot(f1_m2) : {I4_MODES{1'b0}};
+  wire [I4_MODES-1:0] p_bit = one_hot(f1_p);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -369,8 +365,8 @@ module tq_cost_prune (
 
   always @(posedge clk) begin
     if (f1_only_dc) list_mask <= one_hot(TQ_I4_DC);
-    else if (single) list_mask <= one_hot(f1_m1);
-    else list_mask <= full_list;
+    else if (single) list_mask <= m1_bit;
+    else list_mask <= m1_bit | m2_bit | p_bit;
   end
 
 endmodule
