@@ -1084,7 +1084,16 @@ module tb_cost_seq;
     m.thr[0] = (rand_range(0, 12) << 16) | rand_range(0, 12);
     m.thr[1] = (rand_range(0, 40) << 16) | rand_range(0, 12);
     m.thr[2] = rand_range(0, 3);
-    if (rand_range(0, 7) == 0) m.thr[0] = 32'hFFFF_FFFF;
+    case (rand_range(
+        0, 7
+    ))
+      // every exit off: the longest lists
+      0: m.thr = '{0, 0, 0};
+      // the recommended thresholds of the algorithm chapter
+      1: m.thr = '{(2 << 16) | 2, (8 << 16) | 2, 3};
+      2: m.thr[0] = 32'hFFFF_FFFF;
+      default: ;
+    endcase
 
     ref_spp(m);
     ref_i16(m);
@@ -1360,8 +1369,10 @@ module tb_cost_seq;
       if (started && ipred_ready && !cost_mb_start) ready_seen = 1;
 
       // luma work of the MB, from its start to the end of both luma sequences (a
-      // measurement only, read from the sequencer's done flags)
-      if (started && !luma_seen && u_cost.i16_done && u_cost.i4_done) begin
+      // measurement only, read from the sequencer's done flags, which the previous
+      // MB leaves set until the cycle after the start)
+      if (started && !luma_seen && cycle > start_cycle + 2 && u_cost.i16_done && u_cost.i4_done)
+      begin
         automatic int luma = int'(cycle - start_cycle);
         luma_seen = 1;
         if (luma > luma_longest[active.pruned]) luma_longest[active.pruned] = luma;
