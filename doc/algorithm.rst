@@ -357,11 +357,13 @@ fails the MAD check).
 
 The modes of the left and top 4x4 blocks, ``MA`` and ``MB``, are those of
 Section 3.3 before the DC substitution: a neighbor block that is unavailable,
-or that lies in an MB that is not I_NxN, gives no mode. Two modes are
-adjacent when they are next to each other in the direction order 8, 1, 6, 4,
-5, 0, 7, 3 (horizontal up, horizontal, horizontal down, diagonal down right,
-vertical right, vertical, vertical left, diagonal down left). DC is adjacent
-to no mode.
+or that lies in an MB that is not I_NxN, gives no mode. A block of the
+current MB that the chain has already decided gives its chosen mode. Two
+modes are adjacent when they are next to each other in the circular
+direction order 8, 1, 6, 4, 5, 0, 7, 3 (horizontal up, horizontal,
+horizontal down, diagonal down right, vertical right, vertical, vertical
+left, diagonal down left), in which 3 and 8 are also adjacent because their
+prediction lines are 18 degrees apart. DC is adjacent to no mode.
 
 Each block takes the first rule of Table 5 that holds, in the order given.
 
@@ -399,8 +401,10 @@ block's position. ``U = H D H``, again unscaled. Then::
     SATD(m) = sum over k of (sum of |T_k| over the 15 AC positions)
               + sum of |U| over all 16 positions
 
-``SATD`` fits 20 bits. The available mode with the least SATD, a tie to the
-lower mode number, is the only I16 mode evaluated with full RD. Its RD cost
+``SATD`` fits 20 bits. The DC shift is the engine's own choice and rounds
+toward minus infinity. The available mode with the least SATD, a tie to the
+lower mode number, is the only I16 mode evaluated with full RD. Modes that
+are not available are not computed and never win. Its RD cost
 is that of Table 3.
 
 9.5 Early termination

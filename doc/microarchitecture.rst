@@ -566,7 +566,8 @@ satd_in_last           in    1     last block of the last mode
 satd_in_pred           in    128   prediction, raster pixels
 satd_in_src            in    128   source, raster pixels
 satd_done              out   1     pulse: every issued mode is summed
-satd_mode              out   2     least SATD, a tie to the lower mode
+satd_mode              out   2     least SATD among the issued modes, a
+                                   tie to the lower mode
 satd_value             out   4x20  SATD of each mode, zero if not issued
 ====================== ===== ===== ==========================================
 
@@ -610,10 +611,14 @@ A switch is a picture start whose stream differs from that of the previous
 picture, or whose stream takes a commit there. Its bubbles are the cycles in
 which stage 2 holds no MB, from the cycle after the previous picture's last
 MB leaves stage 2 (``cost_s2_release``) to the cycle before the new
-picture's first MB starts it (``cost_mb_start``), measured with the source
-input valid in every cycle. Output backpressure never creates a bubble,
-because it only lengthens the time stage 2 holds an MB. The limit is 40
-bubbles per switch.
+picture's first MB starts it (``cost_mb_start``), measured with both input
+streams valid in every cycle. A bubble is thus a cycle in which the engine
+could have accepted work at its inputs and stage 2 had none. Output
+backpressure never creates a bubble, because it only lengthens the time
+stage 2 holds an MB and keeps the inputs stalled for that reason alone. The
+previous picture is the last one of which an MB reached stage 2. A switch
+whose new picture is dropped or aborted before its first MB reaches stage 2
+is not measured. The limit is 40 bubbles per switch.
 
 5 Timing
 ========

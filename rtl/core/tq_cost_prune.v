@@ -82,7 +82,7 @@ module tq_cost_prune (
     end
   endfunction
 
-  // Position in the direction order 8, 1, 6, 4, 5, 0, 7, 3; DC has none
+  // Position in the circular direction order 8, 1, 6, 4, 5, 0, 7, 3; DC has none
   function automatic [3:0] direction;
     input [3:0] mode;
     begin
@@ -109,7 +109,7 @@ module tq_cost_prune (
       pos_a = direction(mode_a);
       pos_b = direction(mode_b);
       adjacent = (pos_a != 4'd15) && (pos_b != 4'd15) &&
-          ((pos_a == pos_b + 4'd1) || (pos_b == pos_a + 4'd1));
+          ((pos_a[2:0] == pos_b[2:0] + 3'd1) || (pos_b[2:0] == pos_a[2:0] + 3'd1));
     end
   endfunction
 

@@ -681,7 +681,7 @@ module tb_cost_seq;
     end
   endfunction
 
-  // Position in the direction order 8, 1, 6, 4, 5, 0, 7, 3
+  // Position in the circular direction order 8, 1, 6, 4, 5, 0, 7, 3
   function automatic bit modes_adjacent(int a, int b);
     int order[8] = '{8, 1, 6, 4, 5, 0, 7, 3};
     int pa = -1, pb = -1;
@@ -689,7 +689,7 @@ module tb_cost_seq;
       if (order[i] == a) pa = i;
       if (order[i] == b) pb = i;
     end
-    return pa >= 0 && pb >= 0 && (pa - pb == 1 || pb - pa == 1);
+    return pa >= 0 && pb >= 0 && ((pa - pb + 8) % 8 == 1 || (pb - pa + 8) % 8 == 1);
   endfunction
 
   // Neighbor 4x4 mode before the DC substitution, -1 for none
