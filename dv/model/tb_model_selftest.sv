@@ -675,66 +675,567 @@ module tb_model_selftest;
 
   // Pictures of mixed content: gradients favor plane and directional modes,
   // noise favors small QPs, and candidates near the source favor inter.
-  task automatic test_pictures(int variant, int pic_type, int width, int height, int pic_qp);
+  function automatic tq_mb_in random_mb(int n, int width, int pic_type);
+    tq_mb_in mb = new();
+    int style = $urandom_range(0, 3);
+    int gx = $urandom_range(0, 12) - 6;
+    int gy = $urandom_range(0, 12) - 6;
+    mb.mbx = n % width;
+    mb.mby = n / width;
+    mb.slice_start = ($urandom_range(0, 7) == 0);
+    // QP 0 and 51 inside one row
+    if (n == 1) mb.qp_delta = -26;
+    else if (n == 2) mb.qp_delta = 25;
+    else mb.qp_delta = $urandom_range(0, 12) - 6;
+    for (int i = 0; i < 256; i++) begin
+      int x = i % 16;
+      int y = i / 16;
+      case (style)
+        0: mb.y[i] = 8'($urandom_range(0, 255));
+        1: mb.y[i] = 8'(clip(0, 255, 128 + gx * (x - 8) + gy * (y - 8)));
+        2: mb.y[i] = 8'(clip(0, 255, 100 + 20 * ((x / 4 + y / 4) % 2) + $urandom_range(0, 6)));
+        default: mb.y[i] = 8'((x < y) ? 40 : 210);
+      endcase
+    end
+    for (int i = 0; i < 64; i++) begin
+      mb.cb[i] = 8'(clip(0, 255, 128 + gx * (i % 8 - 4) + $urandom_range(0, 3)));
+      mb.cr[i] = 8'((style == 0) ? $urandom_range(0, 255) : 90 + gy * (i / 8));
+    end
+    mb.ncand = (pic_type == 1) ? $urandom_range(0, 4) : 0;
+    for (int c = 0; c < mb.ncand; c++) begin
+      int noise = $urandom_range(0, 3) * 8;
+      mb.shape[c] = $urandom_range(0, 3);
+      for (int p = 0; p < 4; p++) begin
+        bit used = (p == 0) || (mb.shape[c] == 3) || (p == 1 && mb.shape[c] != 0);
+        mb.mvx[c][p] = used ? $urandom_range(0, 400) - 200 : 0;
+        mb.mvy[c][p] = used ? $urandom_range(0, 400) - 200 : 0;
+      end
+      for (int i = 0; i < 256; i++) mb.py[c][i] = 8'(clip(0, 255, mb.y[i] + $urandom_range(0, noise) - noise / 2));
+      for (int i = 0; i < 64; i++) begin
+        mb.pcb[c][i] = 8'(clip(0, 255, mb.cb[i] + $urandom_range(0, noise) - noise / 2));
+        mb.pcr[c][i] = 8'(clip(0, 255, mb.cr[i] + $urandom_range(0, noise) - noise / 2));
+      end
+    end
+    return mb;
+  endfunction
+
+  task automatic test_pictures(int variant, int pic_type, int width, int height, int pic_qp,
+                               int policy = 0);
     tq_model model = new();
     tq_bank_cfg cfg = new();
     int types[6] = '{0, 0, 0, 0, 0, 0};
+    int rules[8] = '{0, 0, 0, 0, 0, 0, 0, 0};
     cfg.load_defaults(variant);
     cfg.width_mbs = width;
     cfg.height_mbs = height;
     cfg.pic_type = pic_type;
     cfg.pic_qp = pic_qp;
+    cfg.policy = policy;
     for (int n = 0; n < width * height; n++) begin
-      tq_mb_in mb = new();
+      tq_mb_in mb = random_mb(n, width, pic_type);
       tq_mb_out out;
-      int style = $urandom_range(0, 3);
-      int gx = $urandom_range(0, 12) - 6;
-      int gy = $urandom_range(0, 12) - 6;
-      mb.mbx = n % width;
-      mb.mby = n / width;
-      mb.slice_start = ($urandom_range(0, 7) == 0);
-      // QP 0 and 51 inside one row
-      if (n == 1) mb.qp_delta = -26;
-      else if (n == 2) mb.qp_delta = 25;
-      else mb.qp_delta = $urandom_range(0, 12) - 6;
-      for (int i = 0; i < 256; i++) begin
-        int x = i % 16;
-        int y = i / 16;
-        case (style)
-          0: mb.y[i] = 8'($urandom_range(0, 255));
-          1: mb.y[i] = 8'(clip(0, 255, 128 + gx * (x - 8) + gy * (y - 8)));
-          2: mb.y[i] = 8'(clip(0, 255, 100 + 20 * ((x / 4 + y / 4) % 2) + $urandom_range(0, 6)));
-          default: mb.y[i] = 8'((x < y) ? 40 : 210);
-        endcase
-      end
-      for (int i = 0; i < 64; i++) begin
-        mb.cb[i] = 8'(clip(0, 255, 128 + gx * (i % 8 - 4) + $urandom_range(0, 3)));
-        mb.cr[i] = 8'((style == 0) ? $urandom_range(0, 255) : 90 + gy * (i / 8));
-      end
-      mb.ncand = (pic_type == 1) ? $urandom_range(0, 4) : 0;
-      for (int c = 0; c < mb.ncand; c++) begin
-        int noise = $urandom_range(0, 3) * 8;
-        mb.shape[c] = $urandom_range(0, 3);
-        for (int p = 0; p < 4; p++) begin
-          bit used = (p == 0) || (mb.shape[c] == 3) || (p == 1 && mb.shape[c] != 0);
-          mb.mvx[c][p] = used ? $urandom_range(0, 400) - 200 : 0;
-          mb.mvy[c][p] = used ? $urandom_range(0, 400) - 200 : 0;
-        end
-        for (int i = 0; i < 256; i++) mb.py[c][i] = 8'(clip(0, 255, mb.y[i] + $urandom_range(0, noise) - noise / 2));
-        for (int i = 0; i < 64; i++) begin
-          mb.pcb[c][i] = 8'(clip(0, 255, mb.cb[i] + $urandom_range(0, noise) - noise / 2));
-          mb.pcr[c][i] = 8'(clip(0, 255, mb.cr[i] + $urandom_range(0, noise) - noise / 2));
-        end
-      end
+      string name = $sformatf("policy %0d variant %0d MB %0d,%0d", policy, variant, mb.mbx, mb.mby);
       out = model.process(mb, cfg, 7, 1, 0, mb.ncand);
       check("record beats", out.rec.size(), 56);
       check("pixel beats", out.pix.size(), 25);
       check("candidates evaluated", out.rec[0][68:66], mb.ncand);
       types[out.mb_type]++;
-      decode_check($sformatf("variant %0d MB %0d,%0d", variant, mb.mbx, mb.mby), mb, out, cfg);
+      decode_check(name, mb, out, cfg);
+      evaluated_check(name, mb, out, cfg);
+      for (int blk = 0; blk < 16; blk++) rules[out.i4_rule[blk]]++;
     end
-    $display("variant %0d type %0d QP %0d: P16x16 %0d, P16x8 %0d, P8x16 %0d, P8x8 %0d, I_NxN %0d, I_16x16 %0d",
-             variant, pic_type, pic_qp, types[0], types[1], types[2], types[3], types[4], types[5]);
+    $display("policy %0d variant %0d type %0d QP %0d: P16x16 %0d, P16x8 %0d, P8x16 %0d, P8x8 %0d, I_NxN %0d, I_16x16 %0d",
+             policy, variant, pic_type, pic_qp, types[0], types[1], types[2], types[3], types[4],
+             types[5]);
+    if (policy != 0)
+      $display("  blocks by rule 1 to 7: %0d %0d %0d %0d %0d %0d %0d", rules[1], rules[2], rules[3],
+               rules[4], rules[5], rules[6], rules[7]);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Evaluated alternatives of one MB
+  // ---------------------------------------------------------------------------
+  // The availability here is worked out again from the decoder's picture, so
+  // that a mode issued without its samples is caught.
+  function automatic bit sample_mode_ok(int mode, bit left, bit top, bit corner);
+    case (mode)
+      0, 3, 7: return top;
+      1, 8:    return left;
+      2:       return 1'b1;
+      default: return left && top && corner;
+    endcase
+  endfunction
+
+  task automatic evaluated_check(string name, tq_mb_in mb, tq_mb_out out, tq_bank_cfg cfg);
+    int cur = mb.mby * dec_w + mb.mbx;
+    bit mb_a = dec_mb_ok(mb.mbx - 1, mb.mby, cur);
+    bit mb_b = dec_mb_ok(mb.mbx, mb.mby - 1, cur);
+    bit mb_d = dec_mb_ok(mb.mbx - 1, mb.mby - 1, cur);
+    bit i16_ok[4];
+    bit [127:0] header = out.rec[0];
+    bit [127:0] modes = out.rec[1];
+    int per_block[16];
+    int least = -1;
+    int evals;
+
+    // I4 modes per block
+    for (int blk = 0; blk < 16; blk++) per_block[blk] = 0;
+    foreach (out.i4_blk[i]) begin
+      int blk = out.i4_blk[i];
+      int raster = BLK_RASTER[blk];
+      int bx = raster % 4;
+      int by = raster / 4;
+      bit left = (bx > 0) || mb_a;
+      bit top = (by > 0) || mb_b;
+      bit corner = (bx > 0 && by > 0) || (bx == 0 && by > 0 && mb_a) || (bx > 0 && by == 0 && mb_b)
+                 || (bx == 0 && by == 0 && mb_d);
+      per_block[blk]++;
+      if (!sample_mode_ok(out.i4_mode[i], left, top, corner))
+        check($sformatf("%s block %0d mode %0d issued without its samples", name, blk,
+                        out.i4_mode[i]), 0, 1);
+    end
+    for (int blk = 0; blk < out.i4_blocks; blk++) begin
+      int rule = out.i4_rule[blk];
+      if (cfg.policy == 0) continue;
+      if (rule < 7) check($sformatf("%s block %0d rule %0d list size", name, blk, rule), per_block[blk], 1);
+      else check($sformatf("%s block %0d rule 7 list size", name, blk), per_block[blk] >= 2 && per_block[blk] <= 3, 1);
+    end
+    if (out.mb_type == 4)
+      for (int blk = 0; blk < 16; blk++) begin
+        bit listed = 1'b0;
+        foreach (out.i4_blk[i]) if (out.i4_blk[i] == blk && out.i4_mode[i] == modes[4*blk+:4]) listed = 1'b1;
+        check($sformatf("%s block %0d chosen mode listed", name, blk), listed, 1);
+      end
+    if (out.early_stop != 0) check({name, " stopped chain chosen"}, out.mb_type == 4, 0);
+
+    // I16 by SATD
+    i16_ok[0] = mb_b;
+    i16_ok[1] = mb_a;
+    i16_ok[2] = 1'b1;
+    i16_ok[3] = mb_a && mb_b && mb_d;
+    for (int mode = 0; mode < 4; mode++) begin
+      check($sformatf("%s SATD of mode %0d present", name, mode), out.satd[mode] >= 0, i16_ok[mode]);
+      if (i16_ok[mode] && (least < 0 || out.satd[mode] < out.satd[least])) least = mode;
+    end
+    check({name, " SATD mode"}, out.satd_mode, least);
+    if (cfg.policy != 0) begin
+      check({name, " one I16 mode with RD"}, out.i16_mode_eval.size(), 1);
+      check({name, " I16 mode with RD"}, out.i16_mode_eval[0], least);
+      if (out.mb_type == 5) check({name, " I16 mode chosen"}, header[56:55], least);
+    end
+
+    // RD evaluations
+    evals = out.i4_mode.size() + out.i16_mode_eval.size() + out.chroma_mode_eval.size();
+    if (cfg.pic_type == 1) evals += mb.ncand;
+    check({name, " RD evaluations"}, out.rd_evals, evals);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Pruned-policy arithmetic
+  // ---------------------------------------------------------------------------
+  // Two source blocks, raster a to p:
+  //   ramp  10 + 10x + 2y  (SPP 32 160 160 88 132 84 132 46 108)
+  //   rows  10 + 10y       (SPP 160 0 120 110 110 120 60 120 60)
+  // and one set of reference samples: A to D 100 104 101 99, I to L 100 100
+  // 103 103, M 98, which give SH 9, SV 3 and SC 4.
+  function automatic void ramp_block(output int src[16]);
+    for (int i = 0; i < 16; i++) src[i] = 10 + 10 * (i % 4) + 2 * (i / 4);
+  endfunction
+
+  function automatic void rows_block(output int src[16]);
+    for (int i = 0; i < 16; i++) src[i] = 10 + 10 * (i / 4);
+  endfunction
+
+  function automatic void reference_samples(output int top[8], output int left[4],
+                                            output int topleft);
+    top = '{100, 104, 101, 99, 99, 99, 99, 99};
+    left = '{100, 100, 103, 103};
+    topleft = 98;
+  endfunction
+
+  task automatic test_spp();
+    int src[16], cost[9];
+    int ramp_cost[9] = '{32, 160, 160, 88, 132, 84, 132, 46, 108};
+    int rows_cost[9] = '{160, 0, 120, 110, 110, 120, 60, 120, 60};
+    int m1, mc1, m2, mc2;
+
+    ramp_block(src);
+    spp_costs(src, cost);
+    foreach (cost[i]) check($sformatf("SPP ramp mode %0d", i), cost[i], ramp_cost[i]);
+    rows_block(src);
+    spp_costs(src, cost);
+    foreach (cost[i]) check($sformatf("SPP rows mode %0d", i), cost[i], rows_cost[i]);
+
+    // ranking by availability {corner, top, left}
+    spp_rank(ramp_cost, 'b111, m1, mc1, m2, mc2);
+    check("ramp all M1", m1, 0);
+    check("ramp all MC1", mc1, 32);
+    check("ramp all M2", m2, 7);
+    check("ramp all MC2", mc2, 46);
+    spp_rank(ramp_cost, 'b001, m1, mc1, m2, mc2);
+    check("ramp left M1", m1, 8);
+    check("ramp left M2 tie to the lower mode", m2, 1);
+    check("ramp left MC2", mc2, 160);
+    spp_rank(ramp_cost, 'b010, m1, mc1, m2, mc2);
+    check("ramp top M1", m1, 0);
+    check("ramp top M2", m2, 7);
+    spp_rank(ramp_cost, 'b011, m1, mc1, m2, mc2);
+    check("ramp no corner M1", m1, 0);
+    check("ramp no corner M2", m2, 7);
+    spp_rank(ramp_cost, 'b000, m1, mc1, m2, mc2);
+    check("ramp none M1", m1, 2);
+    check("ramp none has no M2", m2, -1);
+    spp_rank(rows_cost, 'b111, m1, mc1, m2, mc2);
+    check("rows all M1", m1, 1);
+    check("rows all M2 tie to the lower mode", m2, 6);
+    spp_rank(rows_cost, 'b010, m1, mc1, m2, mc2);
+    check("rows top M1", m1, 3);
+    check("rows top M2 tie to the lower mode", m2, 2);
+  endtask
+
+  task automatic test_reference_checks();
+    int top[8], left[4], topleft;
+    int zero_top[8] = '{0, 0, 0, 0, 0, 0, 0, 0};
+    int zero_left[4] = '{0, 0, 0, 0};
+    bit mad, madh, madv;
+    reference_samples(top, left, topleft);
+
+    // all available: S 16, N 8
+    reference_checks(top, left, topleft, 'b111, 2, 3, 1, mad, madh, madv);
+    check("all T 2 3 1: MAD", mad, 0);
+    check("all T 2 3 1: MADH", madh, 0);
+    check("all T 2 3 1: MADV", madv, 0);
+    reference_checks(top, left, topleft, 'b111, 3, 4, 2, mad, madh, madv);
+    check("all T 3 4 2: MAD", mad, 1);
+    check("all T 3 4 2: MADH", madh, 1);
+    check("all T 3 4 2: MADV", madv, 1);
+
+    // top only: S 9, N 3, and the left check fails whatever its threshold
+    reference_checks(top, left, topleft, 'b010, 3, 100, 1000, mad, madh, madv);
+    check("top T 3: MAD", mad, 0);
+    check("top: MADV without left samples", madv, 0);
+    reference_checks(top, left, topleft, 'b010, 4, 100, 1000, mad, madh, madv);
+    check("top T 4: MAD", mad, 1);
+
+    // no corner: S 12, N 6
+    reference_checks(top, left, topleft, 'b011, 2, 0, 0, mad, madh, madv);
+    check("no corner T 2: MAD", mad, 0);
+    reference_checks(top, left, topleft, 'b011, 3, 0, 0, mad, madh, madv);
+    check("no corner T 3: MAD", mad, 1);
+
+    // corner 90 (SC 20): all S 32 N 8; without the corner S 12 N 6
+    reference_checks(top, left, 90, 'b111, 4, 0, 0, mad, madh, madv);
+    check("corner 90 all T 4: MAD", mad, 0);
+    reference_checks(top, left, 90, 'b111, 5, 0, 0, mad, madh, madv);
+    check("corner 90 all T 5: MAD", mad, 1);
+    reference_checks(top, left, 90, 'b011, 3, 0, 0, mad, madh, madv);
+    check("corner 90 unavailable T 3: MAD", mad, 1);
+
+    // left only: S 3, N 3
+    reference_checks(top, left, topleft, 'b001, 1, 100, 0, mad, madh, madv);
+    check("left T 1: MAD", mad, 0);
+    check("left: MADH without top samples", madh, 0);
+
+    // nothing available fails, and a zero threshold disables its check
+    reference_checks(top, left, topleft, 'b000, 65535, 65535, 65535, mad, madh, madv);
+    check("none: MAD", mad, 0);
+    check("none: MADH", madh, 0);
+    check("none: MADV", madv, 0);
+    reference_checks(zero_top, zero_left, 0, 'b111, 0, 0, 0, mad, madh, madv);
+    check("flat T 0: MAD", mad, 0);
+    check("flat T 0: MADH", madh, 0);
+    check("flat T 0: MADV", madv, 0);
+
+    // direction order 8 1 6 4 5 0 7 3
+    check("adjacent 8 1", i4_adjacent(8, 1), 1);
+    check("adjacent 1 8", i4_adjacent(1, 8), 1);
+    check("adjacent 4 5", i4_adjacent(4, 5), 1);
+    check("adjacent 0 7", i4_adjacent(0, 7), 1);
+    check("adjacent 7 3", i4_adjacent(7, 3), 1);
+    check("adjacent 0 3", i4_adjacent(0, 3), 0);
+    check("adjacent 6 5", i4_adjacent(6, 5), 0);
+    check("adjacent 8 3 (not cyclic)", i4_adjacent(8, 3), 0);
+    check("adjacent 2 1", i4_adjacent(2, 1), 0);
+    check("adjacent 2 0", i4_adjacent(2, 0), 0);
+  endtask
+
+  // One call of the candidate list: expected rule and list as a mode mask
+  task automatic rule_case(string name, int src[16], int av, int mad, int madh, int madv,
+                           int close, bit neighbor, int mode_a, int mode_b, int mpm,
+                           int expected_rule, bit [8:0] expected_modes);
+    tq_bank_cfg cfg = new();
+    int top[8], left[4], topleft;
+    bit listed[9];
+    bit [8:0] mask = 0;
+    int rule;
+    reference_samples(top, left, topleft);
+    cfg.set_thresholds(mad, madh, madv, close, 1'b0, neighbor);
+    rule = i4_candidate_list(src, top, left, topleft, av, mode_a, mode_b, mpm, cfg, listed);
+    for (int mode = 0; mode < 9; mode++) mask[mode] = listed[mode];
+    check({name, " rule"}, rule, expected_rule);
+    check({name, " modes"}, mask, expected_modes);
+  endtask
+
+  task automatic test_candidate_rules();
+    int ramp[16], rows[16];
+    ramp_block(ramp);
+    rows_block(rows);
+
+    // ramp with every sample: M1 0 (32), M2 7 (46), adjacent, MC2 - MC1 = 14
+    rule_case("MAD exit", ramp, 'b111, 3, 0, 0, 0, 0, -1, -1, 2, 2, 9'b000000001);
+    rule_case("MADH exit", ramp, 'b111, 2, 4, 0, 0, 0, -1, -1, 2, 3, 9'b000000001);
+    rule_case("neighbor exit by MA", ramp, 'b111, 2, 3, 2, 0, 1, 0, -1, 2, 5, 9'b000000001);
+    rule_case("neighbor exit by MB", ramp, 'b111, 2, 3, 0, 0, 1, -1, 0, 2, 5, 9'b000000001);
+    rule_case("neighbor exit disabled", ramp, 'b111, 2, 3, 0, 14, 0, 0, 0, 0, 7, 9'b010000001);
+    rule_case("close adjacent", ramp, 'b111, 2, 3, 2, 15, 1, 5, -1, 4, 6, 9'b000000001);
+    rule_case("fallback", ramp, 'b111, 2, 3, 2, 14, 1, 5, -1, 4, 7, 9'b010010001);
+    rule_case("fallback MPM equal to M1", ramp, 'b111, 2, 3, 2, 14, 1, 5, -1, 0, 7, 9'b010000001);
+    rule_case("fallback MPM unavailable", ramp, 'b011, 2, 3, 2, 14, 0, 5, 4, 5, 7, 9'b010000101);
+    rule_case("thresholds zero", ramp, 'b111, 0, 0, 0, 0, 0, -1, -1, 2, 7, 9'b010000101);
+    rule_case("DC only", ramp, 'b000, 100, 100, 100, 100, 1, -1, -1, 2, 1, 9'b000000100);
+
+    // ramp with the left samples only: M1 8 (108), M2 1 (160), MC2 - MC1 = 52
+    rule_case("MADV exit", ramp, 'b001, 1, 0, 2, 0, 0, -1, -1, 2, 4, 9'b100000000);
+    rule_case("MAD exit left only", ramp, 'b001, 2, 0, 0, 0, 0, -1, -1, 2, 2, 9'b100000000);
+    rule_case("neighbor exit left only", ramp, 'b001, 1, 0, 1, 0, 1, 8, -1, 2, 5, 9'b100000000);
+    rule_case("close adjacent left only", ramp, 'b001, 1, 0, 1, 53, 0, -1, -1, 2, 6, 9'b100000000);
+    rule_case("fallback left only", ramp, 'b001, 1, 0, 1, 52, 0, -1, -1, 2, 7, 9'b100000110);
+
+    // rows with every sample: M1 1 (0), M2 6 (60); MADH passes but M1 is 1
+    rule_case("MADH with M1 horizontal", rows, 'b111, 2, 4, 1, 61, 0, -1, -1, 1, 6, 9'b000000010);
+    rule_case("fallback rows", rows, 'b111, 2, 4, 1, 60, 0, -1, -1, 1, 7, 9'b001000010);
+    rule_case("MADV exit rows", rows, 'b111, 2, 4, 2, 0, 0, -1, -1, 1, 4, 9'b000000010);
+
+    // rows with the top samples only: M1 3 (110), M2 2 (120), not adjacent
+    rule_case("MADH exit M1 diagonal", rows, 'b010, 3, 4, 0, 0, 0, -1, -1, 2, 3, 9'b000001000);
+    rule_case("close but not adjacent", rows, 'b010, 3, 0, 0, 11, 0, -1, -1, 2, 7, 9'b000001100);
+  endtask
+
+  task automatic test_satd();
+    int src[256], pred[256];
+    int pattern[256];
+    foreach (pred[i]) pred[i] = 100;
+
+    // constant residual c: every block DC 16c, second stage DC 16 x 4c
+    foreach (src[i]) src[i] = 101;
+    check("SATD constant 1", satd16(src, pred), 64);
+    foreach (src[i]) src[i] = 97;
+    check("SATD constant -3", satd16(src, pred), 192);
+
+    // single sample: every coefficient of its block is +-v, DC v >> 2
+    foreach (src[i]) src[i] = 100;
+    src[0] = 101;
+    check("SATD one sample +1", satd16(src, pred), 15);
+    src[0] = 99;
+    check("SATD one sample -1 (arithmetic shift)", satd16(src, pred), 31);
+    src[0] = 105;
+    check("SATD one sample +5", satd16(src, pred), 91);
+    src[0] = 100;
+    src[16*5+9] = 99;
+    check("SATD one sample -1 in block 6", satd16(src, pred), 31);
+
+    // residual (7x + 3y) mod 11 - 5, summed outside the model with NumPy
+    for (int i = 0; i < 256; i++) pattern[i] = 100 + (7 * (i % 16) + 3 * (i / 16)) % 11 - 5;
+    check("SATD pattern", satd16(pattern, pred), 2229);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Pruned policy on whole MBs
+  // ---------------------------------------------------------------------------
+  // A flat MB of 128 at (0,0) reconstructs exactly. With the default tables
+  // at QP 28 (lambda 137) a block coded DC as its MPM costs 239 (rate 28),
+  // another mode 342 (rate 40), LR(mb_i4) is 34 and I16 DC costs 3699.
+  function automatic tq_mb_in flat_mb(int mbx, int mby, int level);
+    tq_mb_in mb = new();
+    mb.mbx = mbx;
+    mb.mby = mby;
+    foreach (mb.y[i]) mb.y[i] = 8'(level);
+    foreach (mb.cb[i]) mb.cb[i] = 128;
+    foreach (mb.cr[i]) mb.cr[i] = 128;
+    return mb;
+  endfunction
+
+  task automatic test_pruned_mb();
+    tq_model model = new();
+    tq_bank_cfg cfg = new();
+    tq_mb_out out, out_stop;
+    int rules[16] = '{1, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2};
+    // list of each block: row 0 horizontal, column 0 vertical, inner vertical
+    int modes[16] = '{2, 1, 0, 0, 1, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+    cfg.width_mbs = 4;
+    cfg.height_mbs = 1;
+    cfg.pic_qp = 28;
+
+    // full policy: 1 + 3 x 3 + 3 x 4 + 9 x 9 I4 modes, I16 DC and chroma DC
+    out = model.process(flat_mb(0, 0, 128), cfg, 0, 0, 0, 0);
+    check("full flat RD evaluations", out.rd_evals, 105);
+    check("full flat I16 with RD", out.i16_mode_eval.size(), 1);
+
+    // MAD exit on every block but block 0, which has DC only
+    cfg.policy = 1;
+    cfg.set_thresholds(1, 0, 0, 0, 1'b0, 1'b0);
+    model.reset();
+    out = model.process(flat_mb(0, 0, 128), cfg, 0, 0, 0, 0);
+    for (int blk = 0; blk < 16; blk++) check($sformatf("flat MAD block %0d rule", blk), out.i4_rule[blk], rules[blk]);
+    check("flat MAD I4 modes evaluated", out.i4_mode.size(), 16);
+    for (int i = 0; i < 16 && i < out.i4_mode.size(); i++) begin
+      check($sformatf("flat MAD entry %0d block", i), out.i4_blk[i], i);
+      check($sformatf("flat MAD entry %0d mode", i), out.i4_mode[i], modes[i]);
+    end
+    check("flat MAD block 1 cost", out.i4_cost[1], 342);
+    check("flat MAD block 0 best kept", out.i4_outside[0], 0);
+    check("flat MAD block 1 left DC out", out.i4_outside[1], 1);
+    check("flat MAD block 2 left DC out", out.i4_outside[2], 1);
+    check("flat MAD block 3 vertical is the MPM", out.i4_outside[3], 0);
+    check("flat MAD RD evaluations", out.rd_evals, 18);
+    check("flat MAD type", out.mb_type, 5);
+    check("flat MAD cost", out.cost, 5788);
+    check("flat MAD SATD DC", out.satd[2], 0);
+    check("flat MAD SATD V absent", out.satd[0], -1);
+    check("flat MAD no stop", out.early_stop, 0);
+
+    // early termination after block 16: 34 + 15 x 239 = 3619, 34 + 16 x 239 = 3858
+    cfg.set_thresholds(0, 0, 0, 0, 1'b1, 1'b0);
+    model.reset();
+    out_stop = model.process(flat_mb(0, 0, 128), cfg, 0, 0, 0, 0);
+    check("stop at block 16", out_stop.early_stop, 16);
+    check("stop at block 16 type", out_stop.mb_type, 5);
+    check("stop at block 16 cost", out_stop.cost, 5788);
+    check("stop at block 16 marked", out_stop.alt_stopped[0], 1);
+    cfg.set_thresholds(0, 0, 0, 0, 1'b0, 1'b0);
+    model.reset();
+    out = model.process(flat_mb(0, 0, 128), cfg, 0, 0, 0, 0);
+    check("no stop without the enable", out.early_stop, 0);
+    foreach (out.rec[i]) check_beat($sformatf("stop at 16 record beat %0d", i), out_stop.rec[i], out.rec[i]);
+
+    // early termination after block 1 with 255 mode bits: 2183 + 2388 > 3699
+    cfg.bits_i4_mpm = 255;
+    cfg.bits_mb_i4 = 255;
+    cfg.set_thresholds(0, 0, 0, 0, 1'b1, 1'b0);
+    model.reset();
+    out_stop = model.process(flat_mb(0, 0, 128), cfg, 0, 0, 0, 0);
+    check("stop at block 1", out_stop.early_stop, 1);
+    check("stop at block 1 blocks", out_stop.i4_blocks, 1);
+    check("stop at block 1 RD evaluations", out_stop.rd_evals, 3);
+    check("stop at block 1 I_NxN lower bound", out_stop.alt_cost[0], 2183 + 2388 + 2089);
+    cfg.set_thresholds(0, 0, 0, 0, 1'b0, 1'b0);
+    model.reset();
+    out = model.process(flat_mb(0, 0, 128), cfg, 0, 0, 0, 0);
+    foreach (out.rec[i]) check_beat($sformatf("stop at 1 record beat %0d", i), out_stop.rec[i], out.rec[i]);
+    foreach (out.pix[i]) check_beat($sformatf("stop at 1 pixel beat %0d", i), out_stop.pix[i], out.pix[i]);
+    cfg.load_defaults(0);
+    cfg.width_mbs = 4;
+    cfg.height_mbs = 2;
+
+    // Accumulated cost equal to the I16 luma cost does not stop the chain:
+    // 16 x 274 (MPM bits 8, mb_i4 0) against 137 x 512 >> 4 (mb_i16 104), and
+    // the tie at MB level goes to I_NxN at 4384 + 2089.
+    cfg.bits_i4_mpm = 8;
+    cfg.bits_mb_i4 = 0;
+    cfg.bits_mb_i16 = 104;
+    cfg.policy = 1;
+    cfg.set_thresholds(0, 0, 0, 0, 1'b1, 1'b0);
+    model.reset();
+    out = model.process(flat_mb(0, 0, 128), cfg, 0, 0, 0, 0);
+    check("equal cost no stop", out.early_stop, 0);
+    check("equal cost type", out.mb_type, 4);
+    check("equal cost", out.cost, 6473);
+    cfg.load_defaults(0);
+    cfg.width_mbs = 4;
+    cfg.height_mbs = 2;
+
+    // Neighbor exit: a left MB coded I_16x16 gives no mode, so block 0 of a
+    // checkerboard MB (M1 DC, left samples only) falls through to rule 7.
+    cfg.policy = 1;
+    cfg.set_thresholds(0, 0, 0, 0, 1'b0, 1'b1);
+    model.reset();
+    out = model.process(flat_mb(0, 0, 128), cfg, 0, 0, 0, 0);
+    check("left MB type", out.mb_type, 5);
+    begin
+      tq_mb_in mb = flat_mb(1, 0, 0);
+      foreach (mb.y[i]) mb.y[i] = ((i % 16 + i / 16) % 2 == 0) ? 50 : 200;
+      out = model.process(mb, cfg, 0, 0, 0, 0);
+      check("I16 neighbor gives no mode", out.i4_rule[0], 7);
+    end
+
+    // SATD on the MB right of a flat one: left only, H and DC both 64 x 2
+    cfg.policy = 1;
+    model.reset();
+    out = model.process(flat_mb(0, 0, 128), cfg, 0, 0, 0, 0);
+    out = model.process(flat_mb(1, 0, 130), cfg, 0, 0, 0, 0);
+    check("SATD V absent", out.satd[0], -1);
+    check("SATD H", out.satd[1], 128);
+    check("SATD DC", out.satd[2], 128);
+    check("SATD plane absent", out.satd[3], -1);
+    check("SATD tie to H", out.satd_mode, 1);
+    check("pruned I16 with RD", out.i16_mode_eval.size(), 1);
+    check("pruned I16 mode with RD", out.i16_mode_eval[0], 1);
+    cfg.policy = 0;
+    model.reset();
+    out = model.process(flat_mb(0, 0, 128), cfg, 0, 0, 0, 0);
+    out = model.process(flat_mb(1, 0, 130), cfg, 0, 0, 0, 0);
+    check("full I16 with RD", out.i16_mode_eval.size(), 2);
+  endtask
+
+  // A slice that starts on the row above: MB (1,1) sees A and B but not D, so
+  // plane and the I4 modes that need the corner are never issued in block 0.
+  task automatic test_pruned_slice();
+    tq_model model = new();
+    tq_bank_cfg cfg = new();
+    tq_mb_out out;
+    cfg.width_mbs = 4;
+    cfg.height_mbs = 2;
+    cfg.pic_qp = 24;
+    cfg.policy = 1;
+    cfg.set_thresholds(0, 0, 0, 0, 1'b0, 1'b0);
+    for (int n = 0; n < 6; n++) begin
+      tq_mb_in mb = random_mb(n, 4, 0);
+      mb.slice_start = (n == 1);
+      mb.qp_delta = 0;
+      out = model.process(mb, cfg, 0, 0, 0, 0);
+      decode_check($sformatf("slice MB %0d", n), mb, out, cfg);
+      evaluated_check($sformatf("slice MB %0d", n), mb, out, cfg);
+    end
+    check("slice (1,1) plane absent", out.satd[3], -1);
+    check("slice (1,1) V present", out.satd[0] >= 0, 1);
+    check("slice (1,1) H present", out.satd[1] >= 0, 1);
+    foreach (out.i4_blk[i])
+      if (out.i4_blk[i] == 0)
+        check($sformatf("slice (1,1) block 0 mode %0d", out.i4_mode[i]),
+              out.i4_mode[i] >= 4 && out.i4_mode[i] <= 6, 0);
+  endtask
+
+  // Early termination never changes the record or the pixels.
+  task automatic test_early_equivalence(int variant, int pic_type, int pic_qp);
+    tq_model with_stop = new();
+    tq_model without = new();
+    tq_bank_cfg cfg_stop = new();
+    tq_bank_cfg cfg_run = new();
+    int stops = 0;
+    cfg_stop.load_defaults(variant);
+    cfg_stop.width_mbs = 5;
+    cfg_stop.height_mbs = 3;
+    cfg_stop.pic_type = pic_type;
+    cfg_stop.pic_qp = pic_qp;
+    cfg_stop.policy = 1;
+    cfg_stop.recommended_thresholds();
+    cfg_run.load_defaults(variant);
+    cfg_run.width_mbs = 5;
+    cfg_run.height_mbs = 3;
+    cfg_run.pic_type = pic_type;
+    cfg_run.pic_qp = pic_qp;
+    cfg_run.policy = 1;
+    cfg_run.recommended_thresholds();
+    cfg_run.thr[2][0] = 1'b0;
+    for (int n = 0; n < 15; n++) begin
+      tq_mb_in mb = random_mb(n, 5, pic_type);
+      tq_mb_out a = with_stop.process(mb, cfg_stop, 0, 0, 0, mb.ncand);
+      tq_mb_out b = without.process(mb, cfg_run, 0, 0, 0, mb.ncand);
+      if (a.early_stop != 0) stops++;
+      foreach (a.rec[i]) check_beat($sformatf("early equivalence MB %0d record beat %0d", n, i), a.rec[i], b.rec[i]);
+      foreach (a.pix[i]) check_beat($sformatf("early equivalence MB %0d pixel beat %0d", n, i), a.pix[i], b.pix[i]);
+    end
+    $display("early termination equivalence, variant %0d: %0d of 15 MBs stopped", variant, stops);
   endtask
 
   initial begin
@@ -751,6 +1252,19 @@ module tb_model_selftest;
     test_pictures(0, 1, 6, 3, 28);
     test_pictures(2, 1, 4, 4, 34);
     test_pictures(3, 1, 4, 2, 20);
+    test_spp();
+    test_reference_checks();
+    test_candidate_rules();
+    test_satd();
+    test_pruned_mb();
+    test_pruned_slice();
+    test_pictures(0, 0, 6, 3, 26, 1);
+    test_pictures(1, 1, 5, 3, 30, 1);
+    test_pictures(2, 1, 4, 4, 34, 1);
+    test_pictures(3, 0, 4, 2, 20, 1);
+    test_early_equivalence(0, 0, 22);
+    test_early_equivalence(1, 1, 30);
+    test_early_equivalence(0, 0, 38);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "model self-test failed");
     $finish;

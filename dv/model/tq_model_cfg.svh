@@ -53,7 +53,8 @@ endfunction
 // Bank contents
 // -----------------------------------------------------------------------------
 // One bank as firmware writes it. The scalar fields map to the bank registers
-// (thr[0..2] are the raw THR0..THR2 words, cb/cr offsets are signed -12..12).
+// (thr[0..2] are the raw THR0..THR2 words, cb/cr offsets are signed -12..12,
+// policy 0 full and 1 pruned).
 // Tables are indexed as in the table RAM layout: mf[list][qp mod 6][position],
 // slist[list][position], vbase[qp mod 6][class], cqpmap[qPI], lambda[qp],
 // token[cat][ctx][tc], level[cat][magnitude], last[cat][scan position].
@@ -65,6 +66,8 @@ endfunction
 //   table_words(w)          the bank's 512-word table RAM image
 //   ls(list, qp, pos)       level scale weight x v that the engine forms
 //   qp_chroma(qp, comp)     chroma QP of component 0 (Cb) or 1 (Cr)
+//   t_mad() to neighbor_exit()  pruned-policy fields of THR0 to THR2
+//   apply_plusargs()        policy and thresholds from the run options
 class tq_bank_cfg;
   int width_mbs, height_mbs, pic_type, policy, pic_qp, cb_qp_offset, cr_qp_offset;
   int round_intra, round_inter;
@@ -199,7 +202,62 @@ class tq_bank_cfg;
       end
       cb_qp_offset = random_range(-12, 12);
       cr_qp_offset = random_range(-12, 12);
+      set_thresholds(random_range(0, 12), random_range(0, 12), random_range(0, 12),
+                     random_range(0, 40), random_range(0, 1), random_range(0, 1));
     end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pruned-policy thresholds
+  // ---------------------------------------------------------------------------
+  function int t_mad();
+    return thr[0] & 'hFFFF;
+  endfunction
+
+  function int t_madh();
+    return (thr[0] >> 16) & 'hFFFF;
+  endfunction
+
+  function int t_madv();
+    return thr[1] & 'hFFFF;
+  endfunction
+
+  function int t_close();
+    return (thr[1] >> 16) & 'hFFFF;
+  endfunction
+
+  function bit early_term();
+    return thr[2][0];
+  endfunction
+
+  function bit neighbor_exit();
+    return thr[2][1];
+  endfunction
+
+  function void set_thresholds(int mad, int madh, int madv, int close, bit early, bit neighbor);
+    thr[0] = (mad & 'hFFFF) | ((madh & 'hFFFF) << 16);
+    thr[1] = (madv & 'hFFFF) | ((close & 'hFFFF) << 16);
+    thr[2] = {30'd0, neighbor, early};
+  endfunction
+
+  // thresholds recommended for the pruned policy
+  function void recommended_thresholds();
+    set_thresholds(2, 2, 2, 8, 1'b1, 1'b1);
+  endfunction
+
+  // Run options: +POLICY=0|1, +THR=recommended, and +T_MAD, +T_MADH, +T_MADV,
+  // +T_CLOSE, +EARLY_TERM, +NEIGHBOR_EXIT for single fields.
+  function void apply_plusargs();
+    string preset;
+    int value;
+    if ($value$plusargs("POLICY=%d", value)) policy = value & 1;
+    if ($value$plusargs("THR=%s", preset) && preset == "recommended") recommended_thresholds();
+    if ($value$plusargs("T_MAD=%d", value)) thr[0] = (thr[0] & 'hFFFF_0000) | (value & 'hFFFF);
+    if ($value$plusargs("T_MADH=%d", value)) thr[0] = (thr[0] & 'hFFFF) | ((value & 'hFFFF) << 16);
+    if ($value$plusargs("T_MADV=%d", value)) thr[1] = (thr[1] & 'hFFFF_0000) | (value & 'hFFFF);
+    if ($value$plusargs("T_CLOSE=%d", value)) thr[1] = (thr[1] & 'hFFFF) | ((value & 'hFFFF) << 16);
+    if ($value$plusargs("EARLY_TERM=%d", value)) thr[2][0] = value[0];
+    if ($value$plusargs("NEIGHBOR_EXIT=%d", value)) thr[2][1] = value[0];
   endfunction
 
   function void scalar_words(output bit [31:0] w[9]);

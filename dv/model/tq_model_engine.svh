@@ -36,7 +36,7 @@ endclass
 // -----------------------------------------------------------------------------
 // Engine
 // -----------------------------------------------------------------------------
-// Transaction-level model of the engine under the full policy.
+// Transaction-level model of the engine under the full and pruned policies.
 //   reset()           engine reset, forgets the current picture
 //   process(...)      decides and reconstructs one MB in arrival order and
 //                     returns its record and pixel packet. gen and cfg are
@@ -49,7 +49,9 @@ endclass
 //   abort_marker(...) the one-beat marker both outputs carry after an abort
 // The block arithmetic is in package functions (pred_i4, i4_neighbors,
 // pred_i16, pred_chroma, fwd4x4, quant4x4, dequant4x4, inv4x4, tqr_block,
-// luma_dc, chroma_dc, block_rate, mvd_bits) for the unit testbenches.
+// luma_dc, chroma_dc, block_rate, mvd_bits) for the unit testbenches, and so
+// are those of the pruned policy (spp_costs, spp_rank, reference_checks,
+// i4_candidate_list, satd16).
 class tq_model;
   local int pic_w;
   local int pic_h;
@@ -78,8 +80,6 @@ class tq_model;
   local int ctx_top_c[2][8];
   local int ctx_left_c[2][8];
   local int ctx_topleft_c[2];
-
-  bit warned_pruned;
 
   function new();
     reset();
@@ -262,7 +262,23 @@ class tq_model;
     return lambda_rate(cur_cfg.lambda[cur_qp], sat_rate(rate));
   endfunction
 
-  local function tq_luma_res i4_chain();
+  // I4 mode of a neighbor block for the candidate list, -1 when the block is
+  // unavailable or its MB is not I_NxN (no DC substitution)
+  local function int i4_listed_mode(int x4, int y4, tq_luma_res res);
+    int addr, blk;
+    if (x4 >= 0 && y4 >= 0) return res.mode[4*y4+x4];
+    if (!nb_block(x4, y4, addr, blk)) return -1;
+    if (mb_kind[addr] != 0) return -1;
+    return mb_i4[16*addr+blk];
+  endfunction
+
+  // The chain codes the blocks in order. In the pruned policy each block runs
+  // only its candidate list, and with early termination the chain stops once
+  // its accumulated cost passes i16_luma. Every available mode is still
+  // costed here to find the blocks where the list left out the best mode,
+  // which does not change the decision.
+  local function tq_luma_res i4_chain(tq_mb_out out, bit pruned, bit early,
+                                      longint unsigned i16_luma);
     tq_luma_res res = new();
     int mf[16], ls[16];
     longint unsigned total = 0;
@@ -270,7 +286,11 @@ class tq_model;
     for (int i = 0; i < 16; i++) begin
       res.mode[i] = 2;
       res.nz[i] = 0;
+      out.i4_rule[i] = 0;
+      out.i4_outside[i] = 1'b0;
     end
+    out.i4_blocks = 0;
+    out.early_stop = 0;
 
     for (int blk = 0; blk < 16; blk++) begin
       int raster = BLK_RASTER[blk];
@@ -278,11 +298,14 @@ class tq_model;
       int by = raster / 4;
       int top[8], left[4], topleft, av;
       int src[16];
-      int mode_a, mode_b, mpm;
-      longint unsigned best_cost = 0;
+      int mode_a, mode_b, mpm, rule;
+      bit listed[9];
+      longint unsigned cost[9];
+      int lev[9][16];
+      int rec[9][16];
+      int nz_block[9];
       int best_mode = -1;
-      int best_lev[16], best_rec[16];
-      int best_nz = 0;
+      int full_best = -1;
 
       i4_neighbors(ctx_top, ctx_left, ctx_topleft, ctx_av, res.rec, blk, top, left, topleft, av);
       take_block(src_y, 16, raster, src);
@@ -291,37 +314,57 @@ class tq_model;
       if (mode_a < 0 || mode_b < 0) mpm = 2;
       else mpm = (mode_a < mode_b) ? mode_a : mode_b;
 
+      // every available mode
       for (int mode = 0; mode < 9; mode++) begin
-        int pred[16], lev[16], rec[16];
+        int pred[16];
         int nz[16];
-        int ssd, rate, ctx;
-        longint unsigned cost;
+        int ctx, rate;
+        cost[mode] = 0;
         if (!i4_mode_ok(mode, av)) continue;
         pred_i4(mode, top, left, topleft, av, pred);
-        tqr_block(src, pred, mf, ls, cur_qp, cur_cfg.round_intra, 1'b0, 0, lev, rec);
-        ssd = block_ssd(src, rec);
+        tqr_block(src, pred, mf, ls, cur_qp, cur_cfg.round_intra, 1'b0, 0, lev[mode], rec[mode]);
         nz = res.nz;
-        nz[raster] = total_coeff(lev, 2);
+        nz[raster] = total_coeff(lev[mode], 2);
+        nz_block[mode] = nz[raster];
         ctx = luma_context(raster, nz);
-        rate = block_rate(lev, 2, ctx, cur_cfg)
+        rate = block_rate(lev[mode], 2, ctx, cur_cfg)
              + ((mode == mpm) ? cur_cfg.bits_i4_mpm : cur_cfg.bits_i4_rem);
-        cost = sat_cost(ssd + lr(rate));
-        if (best_mode < 0 || cost < best_cost) begin
-          best_mode = mode;
-          best_cost = cost;
-          best_lev = lev;
-          best_rec = rec;
-          best_nz = nz[raster];
-        end
+        cost[mode] = sat_cost(block_ssd(src, rec[mode]) + lr(rate));
+        if (full_best < 0 || cost[mode] < cost[full_best]) full_best = mode;
       end
+
+      // modes the policy evaluates
+      if (pruned) begin
+        rule = i4_candidate_list(src, top, left, topleft, av, i4_listed_mode(bx - 1, by, res),
+                                 i4_listed_mode(bx, by - 1, res), mpm, cur_cfg, listed);
+        out.i4_rule[blk] = rule;
+      end else begin
+        for (int mode = 0; mode < 9; mode++) listed[mode] = i4_mode_ok(mode, av);
+      end
+      for (int mode = 0; mode < 9; mode++) begin
+        if (!listed[mode]) continue;
+        out.i4_blk.push_back(blk);
+        out.i4_mode.push_back(mode);
+        out.i4_cost.push_back(cost[mode]);
+        out.rd_evals++;
+        if (best_mode < 0 || cost[mode] < cost[best_mode]) best_mode = mode;
+      end
+      out.i4_outside[blk] = (best_mode != full_best);
 
       res.mode[raster] = best_mode;
       res.mpm_flag[raster] = (best_mode == mpm);
       res.rem[raster] = (best_mode == mpm) ? 0 : (best_mode < mpm) ? best_mode : best_mode - 1;
-      res.lev[raster] = best_lev;
-      res.nz[raster] = best_nz;
-      put_block(res.rec, 16, raster, best_rec);
-      total = sat_cost(total + best_cost);
+      res.lev[raster] = lev[best_mode];
+      res.nz[raster] = nz_block[best_mode];
+      put_block(res.rec, 16, raster, rec[best_mode]);
+      total = sat_cost(total + cost[best_mode]);
+      out.i4_blocks = blk + 1;
+
+      // early termination against the I16 luma cost
+      if (pruned && early && sat_cost(total + lr(cur_cfg.bits_mb_i4)) > i16_luma) begin
+        out.early_stop = blk + 1;
+        break;
+      end
     end
     res.ssd = 0;
     for (int i = 0; i < 256; i++) res.ssd += (src_y[i] - res.rec[i]) * (src_y[i] - res.rec[i]);
@@ -592,10 +635,8 @@ class tq_model;
     bit [127:0] header;
     bit [127:0] beat;
 
-    if (cfg.policy != 0 && !warned_pruned) begin
-      $display("tq_model: pruned policy requested, the model evaluates the full policy");
-      warned_pruned = 1'b1;
-    end
+    bit pruned = (cfg.policy & 1) != 0;
+    longint unsigned i16_luma;
 
     // picture, slice and QP
     if (mb.mbx == 0 && mb.mby == 0) start_picture(cfg);
@@ -625,22 +666,49 @@ class tq_model;
       chroma_res[mode] = chroma_job(pred, 1, cfg.round_intra);
       chroma_res[mode].cost = sat_cost(chroma_res[mode].ssd
                                        + lr(chroma_res[mode].rate + cfg.bits_chroma[mode]));
+      out.chroma_mode_eval.push_back(mode);
+      out.chroma_cost_eval.push_back(chroma_res[mode].cost);
+      out.rd_evals++;
       if (best_c < 0 || chroma_res[mode].cost < chroma_res[best_c].cost) best_c = mode;
     end
     best_chroma = chroma_res[best_c];
     intra_chroma_cost = best_chroma.cost;
 
-    // intra luma
+    // intra 16x16: every available mode by RD, or the least SATD alone in the
+    // pruned policy. The RD of the other modes only finds the best by RD.
+    out.policy = cfg.policy & 1;
+    out.satd_mode = -1;
+    out.i16_rd_best = -1;
     for (int mode = 0; mode < 4; mode++) begin
+      out.satd[mode] = -1;
       if (!i16_mode_ok(mode, ctx_av)) continue;
       i16_res[mode] = i16_job(mode);
-      if (best_i16 < 0 || i16_res[mode].cost < i16_res[best_i16].cost) best_i16 = mode;
+      if (out.i16_rd_best < 0 || i16_res[mode].cost < i16_res[out.i16_rd_best].cost)
+        out.i16_rd_best = mode;
+      begin
+        int top[16], pred[256];
+        for (int i = 0; i < 16; i++) top[i] = ctx_top[i];
+        pred_i16(mode, top, ctx_left, ctx_topleft, ctx_av, pred);
+        out.satd[mode] = satd16(src_y, pred);
+      end
+      if (out.satd_mode < 0 || out.satd[mode] < out.satd[out.satd_mode]) out.satd_mode = mode;
     end
-    i4_res = i4_chain();
+    best_i16 = pruned ? out.satd_mode : out.i16_rd_best;
+    for (int mode = 0; mode < 4; mode++) begin
+      if (!i16_mode_ok(mode, ctx_av) || (pruned && mode != best_i16)) continue;
+      out.i16_mode_eval.push_back(mode);
+      out.i16_cost_eval.push_back(i16_res[mode].cost);
+      out.rd_evals++;
+    end
+    i16_luma = i16_res[best_i16].cost;
+
+    // intra 4x4
+    i4_res = i4_chain(out, pruned, cfg.early_term(), i16_luma);
 
     // inter candidates
     evaluated = 0;
     if (cfg.pic_type == 1 && (flags & 1) == 0) evaluated = ncand;
+    out.rd_evals += evaluated;
     for (int c = 0; c < evaluated; c++) begin
       int parts;
       bit done[16];
@@ -704,6 +772,7 @@ class tq_model;
         out.alt_cost.push_back(cand_cost[c]);
         out.alt_type.push_back(shape);
         out.alt_cidx.push_back(c);
+        out.alt_stopped.push_back(1'b0);
         if (win_type < 0 || cand_cost[c] < win_cost) begin
           win_type = shape;
           win_cidx = c;
@@ -712,23 +781,25 @@ class tq_model;
       end
     begin
       longint unsigned i4_total = sat_cost(i4_res.cost + intra_chroma_cost);
+      bit stopped = out.early_stop != 0;
       out.alt_cost.push_back(i4_total);
       out.alt_type.push_back(4);
       out.alt_cidx.push_back(0);
-      if (win_type < 0 || i4_total < win_cost) begin
+      out.alt_stopped.push_back(stopped);
+      if (!stopped && (win_type < 0 || i4_total < win_cost)) begin
         win_type = 4;
         win_cidx = 0;
         win_cost = i4_total;
       end
     end
-    for (int mode = 0; mode < 4; mode++) begin
-      if (!i16_mode_ok(mode, ctx_av)) continue;
-      out.alt_cost.push_back(sat_cost(i16_res[mode].cost + intra_chroma_cost));
+    foreach (out.i16_mode_eval[i]) begin
+      out.alt_cost.push_back(sat_cost(out.i16_cost_eval[i] + intra_chroma_cost));
       out.alt_type.push_back(5);
       out.alt_cidx.push_back(0);
+      out.alt_stopped.push_back(1'b0);
     end
     i16_cost = sat_cost(i16_res[best_i16].cost + intra_chroma_cost);
-    if (i16_cost < win_cost) begin
+    if (win_type < 0 || i16_cost < win_cost) begin
       win_type = 5;
       win_cidx = 0;
       win_cost = i16_cost;

@@ -547,3 +547,136 @@ endfunction
 function automatic longint unsigned lambda_rate(int lambda, int rate);
   return (longint'(lambda) * rate) >> 4;
 endfunction
+
+// -----------------------------------------------------------------------------
+// Pruned policy
+// -----------------------------------------------------------------------------
+// Similar-predicted-pixel cost of every I4 mode from the source block alone.
+// Pixels a to p are src[0] to src[15].
+function automatic void spp_costs(input int src[16], output int cost[9]);
+  int a = src[0], b = src[1], c = src[2], d = src[3];
+  int e = src[4], f = src[5], g = src[6], h = src[7];
+  int i = src[8], j = src[9], k = src[10], l = src[11];
+  int m = src[12], n = src[13], o = src[14], p = src[15];
+  cost[0] = abs_int(a - m) + abs_int(b - n) + abs_int(c - o) + abs_int(d - p)
+          + abs_int(e - m) + abs_int(d - l);
+  cost[1] = abs_int(a - d) + abs_int(e - h) + abs_int(i - l) + abs_int(m - p)
+          + abs_int(b - d) + abs_int(m - o);
+  cost[2] = abs_int(a - p) + abs_int(d - m) + abs_int(f - p) + abs_int(g - m)
+          + abs_int(e - l) + abs_int(h - i);
+  cost[3] = abs_int(d - m) + abs_int(c - i) + abs_int(h - n) + abs_int(j - d)
+          + abs_int(g - m);
+  cost[4] = abs_int(a - p) + abs_int(b - l) + abs_int(e - o) + abs_int(f - p)
+          + abs_int(a - k);
+  cost[5] = abs_int(a - j) + abs_int(e - n) + abs_int(b - k) + abs_int(f - o)
+          + abs_int(c - l) + abs_int(g - p);
+  cost[6] = abs_int(a - g) + abs_int(b - h) + abs_int(e - k) + abs_int(f - l)
+          + abs_int(i - o) + abs_int(j - p);
+  cost[7] = abs_int(b - i) + abs_int(f - m) + abs_int(c - j) + abs_int(g - n)
+          + abs_int(d - k) + abs_int(h - n);
+  cost[8] = abs_int(d - f) + abs_int(c - e) + abs_int(h - j) + abs_int(g - i)
+          + abs_int(l - n) + abs_int(k - m);
+endfunction
+
+// Lowest and second-lowest SPP cost among the available modes, a tie to the
+// lower mode. m2 is -1 when DC is the only available mode.
+function automatic void spp_rank(input int cost[9], input int av, output int m1,
+                                 output int mc1, output int m2, output int mc2);
+  m1 = -1;
+  m2 = -1;
+  for (int mode = 0; mode < 9; mode++)
+    if (i4_mode_ok(mode, av) && (m1 < 0 || cost[mode] < cost[m1])) m1 = mode;
+  for (int mode = 0; mode < 9; mode++)
+    if (mode != m1 && i4_mode_ok(mode, av) && (m2 < 0 || cost[mode] < cost[m2])) m2 = mode;
+  mc1 = cost[m1];
+  mc2 = (m2 < 0) ? 0 : cost[m2];
+endfunction
+
+// Reference checks on the reconstructed samples A to D (top[0..3]), I to L
+// (left[0..3]) and M (topleft). A check whose samples are unavailable fails.
+function automatic void reference_checks(input int top[8], input int left[4], input int topleft,
+                                         input int av, input int t_mad, input int t_madh,
+                                         input int t_madv, output bit mad_pass,
+                                         output bit madh_pass, output bit madv_pass);
+  bit top_ok = av[AV_TOP];
+  bit left_ok = av[AV_LEFT];
+  bit all_ok = av[AV_TOP] && av[AV_LEFT] && av[AV_TOPLEFT];
+  longint sum_h = abs_int(top[0] - top[1]) + abs_int(top[1] - top[2]) + abs_int(top[2] - top[3]);
+  longint sum_v = abs_int(left[0] - left[1]) + abs_int(left[1] - left[2])
+                + abs_int(left[2] - left[3]);
+  longint sum_c = abs_int(topleft - top[0]) + abs_int(topleft - left[0]);
+  longint sum = (top_ok ? sum_h : 0) + (left_ok ? sum_v : 0) + (all_ok ? sum_c : 0);
+  longint count = (top_ok ? 3 : 0) + (left_ok ? 3 : 0) + (all_ok ? 2 : 0);
+  mad_pass  = (count > 0) && (sum < longint'(t_mad) * count);
+  madh_pass = top_ok && (sum_h < 3 * longint'(t_madh));
+  madv_pass = left_ok && (sum_v < 3 * longint'(t_madv));
+endfunction
+
+// Neighbors in the direction order 8, 1, 6, 4, 5, 0, 7, 3. DC has none.
+function automatic bit i4_adjacent(int mode_a, int mode_b);
+  int order[9] = '{-1, -1, -1, -1, -1, -1, -1, -1, -1};
+  order[8] = 0;
+  order[1] = 1;
+  order[6] = 2;
+  order[4] = 3;
+  order[5] = 4;
+  order[0] = 5;
+  order[7] = 6;
+  order[3] = 7;
+  if (mode_a < 0 || mode_a > 8 || mode_b < 0 || mode_b > 8) return 1'b0;
+  if (order[mode_a] < 0 || order[mode_b] < 0) return 1'b0;
+  return abs_int(order[mode_a] - order[mode_b]) == 1;
+endfunction
+
+// Candidate list of one block in the pruned policy as flags by mode, and the
+// rule (1 to 7) that gave it. mode_a and mode_b are the left and top block
+// modes without the DC substitution (-1 for none), mpm the most probable mode.
+function automatic int i4_candidate_list(input int src[16], input int top[8], input int left[4],
+                                         input int topleft, input int av, input int mode_a,
+                                         input int mode_b, input int mpm, input tq_bank_cfg cfg,
+                                         output bit listed[9]);
+  int spp[9];
+  int m1, mc1, m2, mc2;
+  int rule;
+  bit mad_pass, madh_pass, madv_pass;
+  for (int mode = 0; mode < 9; mode++) listed[mode] = 1'b0;
+  spp_costs(src, spp);
+  spp_rank(spp, av, m1, mc1, m2, mc2);
+  reference_checks(top, left, topleft, av, cfg.t_mad(), cfg.t_madh(), cfg.t_madv(), mad_pass,
+                   madh_pass, madv_pass);
+
+  if (m2 < 0) rule = 1;
+  else if (mad_pass) rule = 2;
+  else if (madh_pass && (m1 == 0 || m1 == 3 || m1 == 7)) rule = 3;
+  else if (madv_pass && (m1 == 1 || m1 == 8)) rule = 4;
+  else if (cfg.neighbor_exit() && (mode_a == m1 || mode_b == m1)) rule = 5;
+  else if (mc2 - mc1 < cfg.t_close() && i4_adjacent(m1, m2)) rule = 6;
+  else rule = 7;
+
+  listed[m1] = 1'b1;
+  if (rule == 7) begin
+    listed[m2] = 1'b1;
+    listed[i4_mode_ok(mpm, av) ? mpm : 2] = 1'b1;
+  end
+  return rule;
+endfunction
+
+// 16x16 SATD of one I16 prediction: AC of every block's Hadamard plus the
+// second Hadamard over the block DCs shifted right by 2.
+function automatic int satd16(input int src[256], input int pred[256]);
+  int dc[16];
+  int second[16];
+  int total = 0;
+  for (int raster = 0; raster < 16; raster++) begin
+    int sb[16], pb[16], r[16], t[16];
+    take_block(src, 16, raster, sb);
+    take_block(pred, 16, raster, pb);
+    for (int i = 0; i < 16; i++) r[i] = sb[i] - pb[i];
+    hadamard4x4(r, t);
+    for (int i = 1; i < 16; i++) total += abs_int(t[i]);
+    dc[raster] = t[0] >>> 2;
+  end
+  hadamard4x4(dc, second);
+  for (int i = 0; i < 16; i++) total += abs_int(second[i]);
+  return total;
+endfunction

@@ -88,10 +88,19 @@ endclass
 // -----------------------------------------------------------------------------
 // rec holds the 56 record beats and pix the 25 pixel beats (an abort marker
 // has one beat in each). mb_type and cost are those of the record header.
-// alt_cost, alt_type and alt_cidx list every MB-level alternative evaluated:
-// I_NxN, each available I_16x16 mode (each with the best chroma) and each
-// inter candidate. The chosen one is the first minimum in the tie order, so
-// cost <= every alt_cost holds by construction.
+// alt_cost, alt_type and alt_cidx list every MB-level alternative evaluated
+// under the active policy: I_NxN, the I_16x16 modes that ran with RD (each
+// with the best chroma) and each inter candidate. The chosen one is the first
+// minimum in the tie order. An I_NxN alternative whose chain stopped early
+// has alt_stopped set, and its true cost is greater than its alt_cost.
+//
+// The evaluated lists below the alternatives give every lower decision: I4
+// modes per block (i4_blk in luma4x4BlkIdx order), I16 luma costs and chroma
+// costs. i4_rule is the candidate-list rule (1 to 7) each block took in the
+// pruned policy, and i4_outside is set where a mode left off the list would
+// have had the lowest cost. rd_evals counts the alternatives that ran
+// through the TQR loop with RD: I4 modes, I16 modes, chroma modes and inter
+// candidates.
 class tq_mb_out;
   bit [127:0] rec[$];
   bit [127:0] pix[$];
@@ -100,6 +109,25 @@ class tq_mb_out;
   longint unsigned alt_cost[$];
   int alt_type[$];
   int alt_cidx[$];
+  bit alt_stopped[$];
   int qp, cbp, cand_index;
   bit abort_marker;
+
+  // evaluated decisions
+  int policy;
+  int i4_blk[$];
+  int i4_mode[$];
+  longint unsigned i4_cost[$];
+  int i4_rule[16];
+  bit i4_outside[16];
+  int i4_blocks;
+  int early_stop;
+  int satd[4];
+  int satd_mode;
+  int i16_rd_best;
+  int i16_mode_eval[$];
+  longint unsigned i16_cost_eval[$];
+  int chroma_mode_eval[$];
+  longint unsigned chroma_cost_eval[$];
+  int rd_evals;
 endclass
