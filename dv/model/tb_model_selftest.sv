@@ -962,18 +962,21 @@ module tb_model_selftest;
   // One call of the candidate list: expected rule and list as a mode mask
   task automatic rule_case(string name, int src[16], int av, int mad, int madh, int madv,
                            int close, bit neighbor, int mode_a, int mode_b, int mpm,
-                           int expected_rule, bit [8:0] expected_modes);
+                           int expected_rule, bit [8:0] expected_modes, bit expected_p_to_dc = 0);
     tq_bank_cfg cfg = new();
     int top[8], left[4], topleft;
     bit listed[9];
     bit [8:0] mask = 0;
+    bit p_to_dc;
     int rule;
     reference_samples(top, left, topleft);
     cfg.set_thresholds(mad, madh, madv, close, 1'b0, neighbor);
-    rule = i4_candidate_list(src, top, left, topleft, av, mode_a, mode_b, mpm, cfg, listed);
+    rule = i4_candidate_list(src, top, left, topleft, av, mode_a, mode_b, mpm, cfg, listed,
+                             p_to_dc);
     for (int mode = 0; mode < 9; mode++) mask[mode] = listed[mode];
     check({name, " rule"}, rule, expected_rule);
     check({name, " modes"}, mask, expected_modes);
+    check({name, " MPM replaced by DC"}, p_to_dc, expected_p_to_dc);
   endtask
 
   task automatic test_candidate_rules();
@@ -990,7 +993,7 @@ module tb_model_selftest;
     rule_case("close adjacent", ramp, 'b111, 2, 3, 2, 15, 1, 5, -1, 4, 6, 9'b000000001);
     rule_case("fallback", ramp, 'b111, 2, 3, 2, 14, 1, 5, -1, 4, 7, 9'b010010001);
     rule_case("fallback MPM equal to M1", ramp, 'b111, 2, 3, 2, 14, 1, 5, -1, 0, 7, 9'b010000001);
-    rule_case("fallback MPM unavailable", ramp, 'b011, 2, 3, 2, 14, 0, 5, 4, 5, 7, 9'b010000101);
+    rule_case("fallback MPM unavailable", ramp, 'b011, 2, 3, 2, 14, 0, 5, 4, 5, 7, 9'b010000101, 1);
     rule_case("thresholds zero", ramp, 'b111, 0, 0, 0, 0, 0, -1, -1, 2, 7, 9'b010000101);
     rule_case("DC only", ramp, 'b000, 100, 100, 100, 100, 1, -1, -1, 2, 1, 9'b000000100);
 

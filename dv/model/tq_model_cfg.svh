@@ -246,10 +246,14 @@ class tq_bank_cfg;
   endfunction
 
   // Run options: +POLICY=0|1, +THR=recommended, and +T_MAD, +T_MADH, +T_MADV,
-  // +T_CLOSE, +EARLY_TERM, +NEIGHBOR_EXIT for single fields.
+  // +T_CLOSE, +EARLY_TERM, +NEIGHBOR_EXIT for single fields. A test can force
+  // the policy of every bank it builds through forced_policy.
+  static int forced_policy = -1;
+
   function void apply_plusargs();
     string preset;
     int value;
+    if (forced_policy >= 0) policy = forced_policy;
     if ($value$plusargs("POLICY=%d", value)) policy = value & 1;
     if ($value$plusargs("THR=%s", preset) && preset == "recommended") recommended_thresholds();
     if ($value$plusargs("T_MAD=%d", value)) thr[0] = (thr[0] & 'hFFFF_0000) | (value & 'hFFFF);

@@ -288,6 +288,7 @@ class tq_model;
       res.nz[i] = 0;
       out.i4_rule[i] = 0;
       out.i4_outside[i] = 1'b0;
+      out.i4_p_to_dc[i] = 1'b0;
     end
     out.i4_blocks = 0;
     out.early_stop = 0;
@@ -336,7 +337,8 @@ class tq_model;
       // modes the policy evaluates
       if (pruned) begin
         rule = i4_candidate_list(src, top, left, topleft, av, i4_listed_mode(bx - 1, by, res),
-                                 i4_listed_mode(bx, by - 1, res), mpm, cur_cfg, listed);
+                                 i4_listed_mode(bx, by - 1, res), mpm, cur_cfg, listed,
+                                 out.i4_p_to_dc[blk]);
         out.i4_rule[blk] = rule;
       end else begin
         for (int mode = 0; mode < 9; mode++) listed[mode] = i4_mode_ok(mode, av);

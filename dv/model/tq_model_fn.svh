@@ -631,15 +631,17 @@ endfunction
 // Candidate list of one block in the pruned policy as flags by mode, and the
 // rule (1 to 7) that gave it. mode_a and mode_b are the left and top block
 // modes without the DC substitution (-1 for none), mpm the most probable mode.
+// p_to_dc is set when rule 7 lists DC in place of an unavailable MPM.
 function automatic int i4_candidate_list(input int src[16], input int top[8], input int left[4],
                                          input int topleft, input int av, input int mode_a,
                                          input int mode_b, input int mpm, input tq_bank_cfg cfg,
-                                         output bit listed[9]);
+                                         output bit listed[9], output bit p_to_dc);
   int spp[9];
   int m1, mc1, m2, mc2;
   int rule;
   bit mad_pass, madh_pass, madv_pass;
   for (int mode = 0; mode < 9; mode++) listed[mode] = 1'b0;
+  p_to_dc = 1'b0;
   spp_costs(src, spp);
   spp_rank(spp, av, m1, mc1, m2, mc2);
   reference_checks(top, left, topleft, av, cfg.t_mad(), cfg.t_madh(), cfg.t_madv(), mad_pass,
@@ -657,6 +659,7 @@ function automatic int i4_candidate_list(input int src[16], input int top[8], in
   if (rule == 7) begin
     listed[m2] = 1'b1;
     listed[i4_mode_ok(mpm, av) ? mpm : 2] = 1'b1;
+    p_to_dc = !i4_mode_ok(mpm, av);
   end
   return rule;
 endfunction

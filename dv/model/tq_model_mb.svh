@@ -97,8 +97,9 @@ endclass
 // The evaluated lists below the alternatives give every lower decision: I4
 // modes per block (i4_blk in luma4x4BlkIdx order), I16 luma costs and chroma
 // costs. i4_rule is the candidate-list rule (1 to 7) each block took in the
-// pruned policy, and i4_outside is set where a mode left off the list would
-// have had the lowest cost. rd_evals counts the alternatives that ran
+// pruned policy, i4_p_to_dc marks the blocks whose rule-7 list took DC for
+// an unavailable MPM, and i4_outside is set where a mode left off the list
+// would have had the lowest cost. rd_evals counts the alternatives that ran
 // through the TQR loop with RD: I4 modes, I16 modes, chroma modes and inter
 // candidates.
 class tq_mb_out;
@@ -120,6 +121,7 @@ class tq_mb_out;
   longint unsigned i4_cost[$];
   int i4_rule[16];
   bit i4_outside[16];
+  bit i4_p_to_dc[16];
   int i4_blocks;
   int early_stop;
   int satd[4];

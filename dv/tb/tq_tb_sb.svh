@@ -224,6 +224,19 @@ class tq_scoreboard;
   int i16_plane;
   int chroma_plane;
 
+  // per policy (0 full, 1 pruned): record costs as sent, RD evaluations and
+  // costs of the model, and how the pruned decisions went
+  longint policy_mbs[2];
+  longint policy_cost[2];
+  longint policy_rd_evals[2];
+  longint policy_model_cost[2];
+  int rule_blocks[8];
+  int rule_decisive[8];  // the list left out the best mode of an I_NxN MB
+  int early_stops[17];  // by blocks decided when the chain stopped
+  int satd_decisive;  // I_16x16 chosen by SATD away from the RD-best mode
+  int p_to_dc_blocks;  // rule-7 lists that took DC for an unavailable MPM
+  int no_corner_mbs;  // MBs with the left and top neighbors but not the top-left
+
   // accepted aborts, by stream x 16 + tag
   int abort_gen[int];
   bit rec_marker_seen[int];
@@ -1011,7 +1024,8 @@ class tq_scoreboard;
     qp_seen[beats[0][44:39]]++;
     if (beats[0][38:36] == 3'd5 && beats[0][56:55] == 2'd3) i16_plane++;
     if (beats[0][38:36] >= 3'd4 && beats[0][54:53] == 2'd3) chroma_plane++;
-    cost_invariant(what, beats[0], e.exp);
+    cost_invariant(what, beats, e.exp);
+    policy_stats(beats[0], e.exp);
     generation_invariant(what, beats[0], e);
     e.rec_done = 1'b1;
     e.rec_sent = 1'b1;
@@ -1050,23 +1064,33 @@ class tq_scoreboard;
     if (e.rec_done) retire(e);
   endfunction
 
-  // The chosen cost is the least of the evaluated alternatives, and a tie
-  // goes to the lowest mb_type.
-  function void cost_invariant(string what, bit [127:0] h, tq_mb_out exp);
+  // The chosen cost is the least of the alternatives that the active policy
+  // evaluated, and a tie goes to the lowest mb_type. A stopped I_NxN chain
+  // only bounds its cost from below and never wins. The block, I16 and
+  // chroma modes of the record must each be a least-cost mode of the model's
+  // evaluated list, the lowest mode on a tie. I4 blocks are checked up to the
+  // first block where the record leaves the model, since later costs depend
+  // on that block's reconstruction.
+  function void cost_invariant(string what, bit [127:0] beats[$], tq_mb_out exp);
+    bit [127:0] h = beats[0];
+    bit [127:0] modes = beats[1];
+    bit [127:0] exp_modes = exp.rec[1];
     longint unsigned best = 0;
-    int              best_type = -1;
-    if (exp.alt_cost.size() == 0 || exp.alt_cost.size() != exp.alt_type.size()) begin
+    int best_type = -1;
+    int mb_type = h[38:36];
+    if (exp.alt_cost.size() == 0 || exp.alt_cost.size() != exp.alt_type.size() ||
+        exp.alt_cost.size() != exp.alt_stopped.size()) begin
       tq_tb_report::note_fail({what, ": the model listed no alternatives"});
       return;
     end
     foreach (exp.alt_cost[i])
-    if (best_type < 0 || exp.alt_cost[i] < best ||
-          (exp.alt_cost[i] == best && exp.alt_type[i] < best_type)) begin
+    if (!exp.alt_stopped[i] && (best_type < 0 || exp.alt_cost[i] < best ||
+          (exp.alt_cost[i] == best && exp.alt_type[i] < best_type))) begin
       best = exp.alt_cost[i];
       best_type = exp.alt_type[i];
     end
     if (best > 64'hFFFF_FFFF) best = 64'hFFFF_FFFF;
-    tq_tb_report::check(h[103:72] == best[31:0] && int'(h[38:36]) == best_type, $sformatf(
+    tq_tb_report::check(h[103:72] == best[31:0] && mb_type == best_type, $sformatf(
                         "%s: cost %0d type %0d, least alternative %0d type %0d",
                         what,
                         h[103:72],
@@ -1074,6 +1098,92 @@ class tq_scoreboard;
                         best,
                         best_type
                         ));
+    if (exp.early_stop != 0)
+      tq_tb_report::check(mb_type != 4, $sformatf(
+                          "%s: I_NxN chosen although its chain stopped after block %0d",
+                          what,
+                          exp.early_stop
+                          ));
+
+    if (mb_type == 4)
+      for (int blk = 0; blk < 16; blk++) begin
+        int mode = modes[4*blk+:4];
+        if (!least_listed(exp.i4_blk, exp.i4_mode, exp.i4_cost, blk, mode, $sformatf(
+                          "%s: block %0d I4 mode %0d", what, blk, mode)))
+          break;
+        if (mode != exp_modes[4*blk+:4]) break;
+      end
+    if (mb_type == 5)
+      void'(least_listed(exp.i16_mode_eval, exp.i16_mode_eval, exp.i16_cost_eval, -1,
+                         int'(h[56:55]), $sformatf("%s: I16 mode %0d", what, h[56:55])));
+    if (mb_type >= 4)
+      void'(least_listed(exp.chroma_mode_eval, exp.chroma_mode_eval, exp.chroma_cost_eval, -1,
+                         int'(h[54:53]), $sformatf("%s: chroma mode %0d", what, h[54:53])));
+  endfunction
+
+  // mode must be among the entries of group (all entries when group is -1)
+  // and be the first least cost of them in mode order
+  function bit least_listed(int groups[$], int modes[$], longint unsigned costs[$], int group,
+                            int mode, string what);
+    int found = -1;
+    foreach (modes[i]) if ((group < 0 || groups[i] == group) && modes[i] == mode) found = i;
+    if (found < 0) begin
+      tq_tb_report::note_fail({what, " is not among the modes the policy evaluated"});
+      return 1'b0;
+    end
+    foreach (modes[i])
+    if ((group < 0 || groups[i] == group) && (costs[i] < costs[found] ||
+          (costs[i] == costs[found] && modes[i] < mode))) begin
+      tq_tb_report::note_fail($sformatf(
+                              "%s costs %0d, mode %0d of the evaluated list costs %0d",
+                              what,
+                              costs[found],
+                              modes[i],
+                              costs[i]
+                              ));
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function void policy_stats(bit [127:0] h, tq_mb_out exp);
+    int policy = exp.policy;
+    policy_mbs[policy]++;
+    policy_cost[policy] += h[103:72];
+    policy_rd_evals[policy] += exp.rd_evals;
+    policy_model_cost[policy] += exp.cost;
+    if (policy == 0) return;
+    for (int blk = 0; blk < exp.i4_blocks; blk++) begin
+      rule_blocks[exp.i4_rule[blk]]++;
+      if (exp.mb_type == 4 && exp.i4_outside[blk]) rule_decisive[exp.i4_rule[blk]]++;
+      if (exp.i4_p_to_dc[blk]) p_to_dc_blocks++;
+    end
+    early_stops[exp.early_stop]++;
+    if (exp.satd[0] >= 0 && exp.satd[1] >= 0 && exp.satd[3] < 0) no_corner_mbs++;
+    if (exp.mb_type == 5 && exp.satd_mode != exp.i16_rd_best) satd_decisive++;
+  endfunction
+
+  function void policy_report();
+    string names[2] = '{"full", "pruned"};
+    for (int policy = 0; policy < 2; policy++) begin
+      if (policy_mbs[policy] == 0) continue;
+      $display("COST_TOTAL policy=%s mbs=%0d cost=%0d rd_evals=%0d model_cost=%0d",
+               names[policy], policy_mbs[policy], policy_cost[policy], policy_rd_evals[policy],
+               policy_model_cost[policy]);
+    end
+    if (policy_mbs[1] == 0) return;
+    $display("pruned blocks by rule 1 to 7: %0d %0d %0d %0d %0d %0d %0d", rule_blocks[1],
+             rule_blocks[2], rule_blocks[3], rule_blocks[4], rule_blocks[5], rule_blocks[6],
+             rule_blocks[7]);
+    $display("pruned blocks that left out the best mode of an I_NxN MB, by rule: %0d %0d %0d %0d %0d %0d %0d",
+             rule_decisive[1], rule_decisive[2], rule_decisive[3], rule_decisive[4],
+             rule_decisive[5], rule_decisive[6], rule_decisive[7]);
+    $display("pruned early stops after block 1: %0d, after block 16: %0d, elsewhere: %0d",
+             early_stops[1], early_stops[16], policy_mbs[1] - early_stops[0] - early_stops[1] -
+             early_stops[16]);
+    $display("pruned I_16x16 MBs whose SATD mode is not the RD-best: %0d", satd_decisive);
+    $display("pruned blocks whose MPM was unavailable and replaced by DC: %0d", p_to_dc_blocks);
+    $display("pruned MBs with left and top neighbors but no top-left: %0d", no_corner_mbs);
   endfunction
 
   function void generation_invariant(string what, bit [127:0] h, tq_sb_entry e);
@@ -1089,6 +1199,7 @@ class tq_scoreboard;
   endfunction
 
   function void final_check();
+    policy_report();
     tq_tb_report::check(rec_q.size() == 0, $sformatf(
                         "%0d records outstanding at the end", rec_q.size()));
     tq_tb_report::check(pix_q.size() == 0, $sformatf(
