@@ -2,6 +2,8 @@
 // tq_tb_tests.svh : top-level tests selected by +TEST
 // =============================================================================
 
+typedef class tq_pruned_tests;
+
 class tq_tests;
   tq_env            env;
   virtual tq_sys_if sys;
@@ -23,6 +25,7 @@ class tq_tests;
     cfg.pic_qp     = qp;
     cfg.pic_type   = pic_type;
     cfg.policy     = policy;
+    cfg.apply_plusargs();
     return cfg;
   endfunction
 
@@ -846,6 +849,10 @@ class tq_tests;
       "reset_mid":      reset_mid();
       "streams":        streams();
       "perf":           perf();
+      "pruned_exits", "pruned_early", "pruned_edges", "pruned_mixed", "perf_pruned", "ratio",
+          "pruned_clip_i", "pruned_clip_p", "pruned_rand_intra", "pruned_rand_inter",
+          "pruned_slices", "pruned_plane", "pruned_qp":
+      tq_pruned_tests::launch(env, name);
       default:          tq_tb_report::note_fail({"unknown test '", name, "'"});
     endcase
   endtask
