@@ -37,6 +37,13 @@ test-one: clips
 
 perf: clips
 	bash dv/scripts/run_tests.sh $(BUILD)/perf $(BUILD)/clips 1 perf
+	bash dv/scripts/run_tests.sh $(BUILD)/perf_pruned $(BUILD)/clips 1 perf_pruned
+	grep -h "cycles per MB" $(BUILD)/perf/perf_s*.log $(BUILD)/perf_pruned/perf_pruned_s*.log
+
+# record cost of the pruned policy against the full policy over the clips
+.PHONY: ratio
+ratio: clips
+	bash dv/scripts/cost_ratio.sh $(BUILD)/ratio $(BUILD)/clips $(JOBS)
 
 # -----------------------------------------------------------------------------
 # Elaboration through synthesis
