@@ -35,7 +35,8 @@ run time.
 
 The same testbench builds in the simulator and in Verilator. ``make test``
 runs the whole list in the simulator and the list ``dv/tests/regress_vl.list``
-in Verilator. ``make test`` last gave 96 passed, 0 failed. The cover points
+in Verilator. ``make test`` last gave 96 passed, 0 failed, before the
+pruned-policy tests of Section 5 were added. The cover points
 of the test plan (MB types, every I4, I16 and chroma mode chosen, QP 0 and
 51, widths 4 and 256, slices starting mid-row, a stall on the last MB, a
 commit at picture start, every error flag and an abort marker) are counted by
@@ -58,9 +59,13 @@ Prediction reads only              ``tq_ipred_chk`` (every requested mode has
 reconstructed neighbors            its samples in available MBs or committed
                                    blocks; blocks in order), ``tq_cost_chk``
 The chosen mode's cost is no       scoreboard (record cost equals the least of
-greater than any evaluated         the model's alternatives, tie rule),
-candidate's, ties to the lowest    ``tq_cost_chk`` (block, I16 and MB
-mode number                        decisions inside the engine)
+greater than any evaluated         the alternatives the model evaluated under
+candidate's, ties to the lowest    the bank's policy, tie rule; every I4, I16
+mode number                        and chroma mode of the record is a least
+                                   cost of the model's evaluated list; a
+                                   stopped I4 chain is never chosen),
+                                   ``tq_cost_chk`` (block, I16 and MB
+                                   decisions inside the engine)
 Every MB of a picture carries one  scoreboard
 generation
 ================================== ===========================================
@@ -88,7 +93,10 @@ tb_regs           tq_regs against an expectation model of the register map,
 tb_pre            tq_pre pairing, drops and buffers against a bench model
 tb_nbr            tq_nbr context against a behavioural picture model at widths
                   4, 5, 6 and 256
-tb_model_selftest hand-computed values from the standard for the model itself
+tb_model_selftest hand-computed values from the standard for the model itself,
+                  and for the pruned policy: SPP costs and ranking, reference
+                  checks, every candidate-list rule, SATD sums, both ends of
+                  early termination and RD evaluation counts
 ================= ============================================================
 
 4 Top-level tests
@@ -133,3 +141,80 @@ tables_random       random tables whose rate sums saturate
 perf                cycles per MB, full policy, I and P pictures
 perf_p              cycles per MB with four motion-estimator candidates
 =================== ==========================================================
+
+5 Pruned policy
+===============
+
+5.1 Tests
+---------
+
+The model carries the pruned policy of the algorithm chapter (Section 9)
+next to the full policy and takes the policy and thresholds from each bank.
+For every MB it lists the alternatives the policy evaluated, the rule each
+I4 block took, the SATD of each I16 mode, the block after which early
+termination stopped the chain and the number of RD evaluations (I4 modes,
+I16 modes with RD, chroma modes and inter candidates). The scoreboard
+prints per-policy totals of the record cost field and of the RD evaluations
+at the end of every test, together with the number of blocks per rule and
+the blocks where the list left out the mode that full RD would have chosen
+in an I_NxN MB.
+
+A test named with the ``pruned_`` prefix after a full-policy test runs that
+test with every bank in the pruned policy. The run options ``+POLICY``,
+``+THR=recommended`` (the thresholds of the algorithm chapter's Table 6),
+``+T_MAD``, ``+T_MADH``, ``+T_MADV``, ``+T_CLOSE``, ``+EARLY_TERM`` and
+``+NEIGHBOR_EXIT`` override the banks a test builds. Random banks of
+variants 2 and 3 draw random thresholds.
+
+Table 4 lists the pruned-policy tests.
+
+Table 4. Pruned-policy tests.
+
+=================== ==========================================================
+Test                Checks
+=================== ==========================================================
+pruned_exits        one picture pair per exit (MAD, MADH, MADV, neighbor,
+                    close-adjacent, fallback) with only that exit enabled;
+                    each must be taken and must leave out the full-RD mode
+                    of some block of an I_NxN MB
+pruned_early        flat pictures that stop after block 16 and after block 1
+                    (fewer stage-2 cycles in PERF_MAX than with the enable
+                    clear), equal I4 and I16 costs that must not stop, and
+                    textured P pictures
+pruned_edges        slices starting at the top neighbor, on every MB and in
+                    row 0 and column 0, so that every MB without D is checked
+pruned_mixed        full and pruned banks alternating in one stream, each
+                    committed while the previous picture is in the engine
+pruned_slices       the edges test in the pruned policy
+pruned_plane        the plane_extreme test in the pruned policy
+pruned_qp           the qp_extremes test in the pruned policy
+pruned_clip_i       clips as I pictures in the pruned policy
+pruned_clip_p       clips as I then P pictures in the pruned policy
+pruned_rand_intra   random intra pictures in the pruned policy
+pruned_rand_inter   random P pictures in the pruned policy
+perf_pruned         cycles per MB with the recommended thresholds
+=================== ==========================================================
+
+An MPM that needs the top-left samples cannot occur in block 0 of an MB
+without D, because such an MB arises only where the slice starts at B. Its
+left block then has no top samples and its top block no left samples, so the
+MPM is 0, 1, 2, 3 or 7. The DC replacement of rule 7 is therefore checked by
+the model self-test alone, and ``pruned_edges`` checks that it never occurs.
+
+5.2 Measurements
+----------------
+
+``make perf`` runs ``perf_pruned`` on the 80x64 mandelbrot clip as I
+pictures and as P pictures with four candidates. It prints the steady
+record interval and PERF_MAX, and both must be at most 600 cycles.
+
+``make ratio`` runs each clip (testsrc2 64x48 and 96x32, mandelbrot 96x32
+and 80x64, noise 80x64 and 64x48) once per policy, as listed in
+``dv/tests/ratio.list``. At QP 22, 30 and 38 the clip is coded as an I
+picture followed by P pictures with four candidates searched in its own
+reconstruction, with the thresholds of Table 6 of the algorithm chapter.
+Every record is compared with the model in the same run, and the scoreboard
+prints the total of the record cost field. ``dv/scripts/cost_ratio.sh``
+sums the totals per policy, prints the mean RD evaluations per MB of each
+and fails unless every run passed, every run printed its total and the
+pruned total is at most 1.03 times the full total.
