@@ -329,16 +329,14 @@ class tq_pruned_tests extends tq_me_tests;
     void'($value$plusargs("PICS=%d", pics));
     setup_stream(0);
     for (int n = 0; n < pics; n++) begin
-      int         ptype = (n % 3 == 2) ? 1 : 0;
+      int         ptype = (n % 3 == 0) ? 0 : 1;
       tq_bank_cfg cfg;
       tq_picture  pic;
       case (n % 4)
         0: cfg = new_cfg(n % 2, 5, 2, 20 + 3 * n, ptype, 0);
         1: cfg = pruned_cfg(n % 2, 5, 2, 20 + 3 * n, ptype, 2, 2, 2, 8, 1'b1, 1'b1);
         2: cfg = pruned_cfg(2, 4, 3, 20 + 3 * n, ptype, 0, 0, 0, 0, 1'b1, 1'b0);
-        default: begin
-          cfg = new_cfg(3, 6, 2, 20 + 3 * n, ptype, 1);
-        end
+        default: cfg = new_cfg(3, 6, 2, 20 + 3 * n, ptype, 1);
       endcase
       pic = (n % 2 == 0) ? texture_picture(cfg, 3)
           : tq_stim::picture(0, env.next_tag(0), cfg, CONTENT_MIXED);
