@@ -946,7 +946,7 @@ module tb_model_selftest;
     check("flat T 0: MADH", madh, 0);
     check("flat T 0: MADV", madv, 0);
 
-    // direction order 8 1 6 4 5 0 7 3
+    // circular direction order 8 1 6 4 5 0 7 3
     check("adjacent 8 1", i4_adjacent(8, 1), 1);
     check("adjacent 1 8", i4_adjacent(1, 8), 1);
     check("adjacent 4 5", i4_adjacent(4, 5), 1);
@@ -954,7 +954,9 @@ module tb_model_selftest;
     check("adjacent 7 3", i4_adjacent(7, 3), 1);
     check("adjacent 0 3", i4_adjacent(0, 3), 0);
     check("adjacent 6 5", i4_adjacent(6, 5), 0);
-    check("adjacent 8 3 (not cyclic)", i4_adjacent(8, 3), 0);
+    check("adjacent 8 3 (circular)", i4_adjacent(8, 3), 1);
+    check("adjacent 3 8 (circular)", i4_adjacent(3, 8), 1);
+    check("adjacent 3 1", i4_adjacent(3, 1), 0);
     check("adjacent 2 1", i4_adjacent(2, 1), 0);
     check("adjacent 2 0", i4_adjacent(2, 0), 0);
   endtask

@@ -612,7 +612,7 @@ function automatic void reference_checks(input int top[8], input int left[4], in
   madv_pass = left_ok && (sum_v < 3 * longint'(t_madv));
 endfunction
 
-// Neighbors in the direction order 8, 1, 6, 4, 5, 0, 7, 3. DC has none.
+// Neighbors in the circular direction order 8, 1, 6, 4, 5, 0, 7, 3. DC has none.
 function automatic bit i4_adjacent(int mode_a, int mode_b);
   int order[9] = '{-1, -1, -1, -1, -1, -1, -1, -1, -1};
   order[8] = 0;
@@ -625,7 +625,7 @@ function automatic bit i4_adjacent(int mode_a, int mode_b);
   order[3] = 7;
   if (mode_a < 0 || mode_a > 8 || mode_b < 0 || mode_b > 8) return 1'b0;
   if (order[mode_a] < 0 || order[mode_b] < 0) return 1'b0;
-  return abs_int(order[mode_a] - order[mode_b]) == 1;
+  return abs_int(order[mode_a] - order[mode_b]) == 1 || abs_int(order[mode_a] - order[mode_b]) == 7;
 endfunction
 
 // Candidate list of one block in the pruned policy as flags by mode, and the
