@@ -28,5 +28,6 @@ package tq_tb_pkg;
   `include "tq_tb_tests.svh"
   `include "tq_tb_me.svh"
   `include "tq_tb_tests_ctrl.svh"
+  `include "tq_tb_tests_switch.svh"
 
 endpackage

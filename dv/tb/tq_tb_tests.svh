@@ -2,6 +2,8 @@
 // tq_tb_tests.svh : top-level tests selected by +TEST
 // =============================================================================
 
+typedef class tq_switch_tests;
+
 class tq_tests;
   tq_env            env;
   virtual tq_sys_if sys;
@@ -846,6 +848,8 @@ class tq_tests;
       "reset_mid":      reset_mid();
       "streams":        streams();
       "perf":           perf();
+      "switch":         tq_switch_tests::launch(env, name);
+      "switch_last_mb": tq_switch_tests::launch(env, name);
       default:          tq_tb_report::note_fail({"unknown test '", name, "'"});
     endcase
   endtask
