@@ -38,6 +38,12 @@ test-one: clips
 perf: clips
 	bash dv/scripts/run_tests.sh $(BUILD)/perf $(BUILD)/clips 1 perf
 
+# every seed of the switch test, then its bubble figures
+.PHONY: switch
+switch:
+	bash dv/scripts/run_tests.sh $(BUILD)/switch $(BUILD)/clips 2 switch; \
+	status=$$?; grep -h '^switch: ' $(BUILD)/switch/switch_s*.log; exit $$status
+
 # -----------------------------------------------------------------------------
 # Elaboration through synthesis
 # -----------------------------------------------------------------------------
