@@ -482,9 +482,25 @@ class tq_switch_tests extends tq_tests;
   endfunction
 
   // Walks the stage-2 starts in order against the plan. Every picture that
-  // was not aborted must reach stage 2, in plan order.
+  // was not aborted must reach stage 2 whole, in plan order, and its MBs must
+  // start in raster order, which also shows that the probe names each MB
+  // right.
+  function void in_order(tq_switch_pic pic, int next_addr);
+    if (pic == null || pic.aborted) return;
+    tq_tb_report::check(next_addr == pic.cfg.width_mbs * pic.cfg.height_mbs, $sformatf(
+                        "picture %0d (stream %0d tag %0d): %0d of %0d MBs started stage 2",
+                        pic.index,
+                        pic.stream,
+                        pic.tag,
+                        next_addr,
+                        pic.cfg.width_mbs * pic.cfg.height_mbs
+                        ));
+  endfunction
+
   function void measure(output int next_to_abort, output int starved);
-    tq_switch_start starts[$] = tq_switch_probe::starts;
+    tq_switch_start starts        [$] = tq_switch_probe::starts;
+    tq_switch_pic   entering;
+    int             next_addr = 0;
     int             p = 0;
     next_to_abort = 0;
     starved       = 0;
@@ -493,24 +509,38 @@ class tq_switch_tests extends tq_tests;
       tq_switch_start s = starts[k];
       int             q;
       tq_switch_pic   prev;
-      tq_switch_pic   cur;
       if (k > 0)
         tq_tb_report::check(s.release_cycle > s.prev_start, $sformatf(
                             "stage 2 started an MB at %0d with no release since its start at %0d",
                             s.cycle,
                             s.prev_start
                             ));
+
+      // the next MB of the picture in stage 2
       if (s.mbx != 0 || s.mby != 0) begin
+        bit expected = entering != null && s.stream == entering.stream &&
+            s.tag == entering.tag && s.mby * entering.cfg.width_mbs + s.mbx == next_addr;
+        tq_tb_report::check(expected, $sformatf(
+                            "stage 2 started stream %0d tag %0d (%0d,%0d) out of order",
+                            s.stream,
+                            s.tag,
+                            s.mbx,
+                            s.mby
+                            ));
+        next_addr++;
         if (k > 0 && source_full(s)) mb_gaps.add(s);
         continue;
       end
 
+      // a picture's first MB
+      in_order(entering, next_addr);
       q = p;
       while (q < plan.size() && !(plan[q].stream == s.stream && plan[q].tag == s.tag)) q++;
       if (q == plan.size()) begin
         tq_tb_report::note_fail(
             $sformatf(
             "stage 2 started stream %0d tag %0d, which is not the next picture", s.stream, s.tag));
+        entering = null;
         continue;
       end
       for (int j = p; j < q; j++)
@@ -518,26 +548,30 @@ class tq_switch_tests extends tq_tests;
           plan[j].aborted, $sformatf(
           "picture %0d (stream %0d tag %0d) never reached stage 2", j, plan[j].stream, plan[j].tag
           ));
-      p = q + 1;
+      p         = q + 1;
+      entering  = plan[q];
+      next_addr = 1;
       if (q == 0) continue;
 
       prev = plan[q-1];
-      cur  = plan[q];
       if (prev.aborted) begin
         next_to_abort++;
         continue;
       end
       if (!source_full(s)) begin
         starved++;
+        $display("switch: picture %0d of stream %0d not measured, source idle at %0d (%s)", q,
+                 entering.stream, s.src_idle, describe(s));
         continue;
       end
-      if (prev.stream != cur.stream || cur.commit) begin
+      if (prev.stream != entering.stream || entering.commit) begin
         switches.add(s);
         stage1_split(s);
       end else begin
         boundaries.add(s);
       end
     end
+    in_order(entering, next_addr);
     for (int j = p; j < plan.size(); j++)
     tq_tb_report::check(
         plan[j].aborted, $sformatf(
