@@ -79,7 +79,6 @@ module tq_switch_mon (
       if (cost_s2_release) begin
         release_last = cycle;
         full_first   = -1;
-        tq_switch_probe::releases++;
       end
     end
     cycle++;

@@ -23,8 +23,7 @@ endclass
 
 class tq_switch_probe;
   static bit             bound;
-  static longint         releases;
-  static tq_switch_start starts   [$];
+  static tq_switch_start starts[$];
 
   static function void stage2_start(longint cycle, int stream, int tag, int mbx, int mby,
                                     longint release_cycle, longint full_cycle, longint src_idle,
@@ -64,7 +63,6 @@ class tq_switch_pic;
   bit         ready;
   bit         aborted;
   int         writes;
-  string      changes;
 endclass
 
 // -----------------------------------------------------------------------------
@@ -105,6 +103,7 @@ class tq_switch_tests extends tq_tests;
   int repeat_pct = 15;
   int abort_pct = 5;
   int apb_writes;
+  int changed[string];  // commits that changed each field
   bit [127:0] headers[2][$];  // record, pixel
   longint header_cycles[2][$];
 
@@ -158,49 +157,48 @@ class tq_switch_tests extends tq_tests;
 
   // A new configuration for the stream's shadow: one to three of the fields
   // and tables firmware changes between pictures.
-  function tq_bank_cfg mutate(tq_bank_cfg from, bit scalars_only, output string changes);
+  function tq_bank_cfg mutate(tq_bank_cfg from, bit scalars_only);
     tq_bank_cfg cfg = new from;
     int         count = tq_stim::urange(1, 3);
-    changes = "";
     if ($urandom % 2 == 0) begin
       pick_size(cfg);
-      changes = {changes, " size"};
+      changed["size"]++;
     end
     if ($urandom % 3 == 0) begin
       cfg.pic_type = 1 - cfg.pic_type;
-      changes = {changes, " type"};
+      changed["type"]++;
     end
     if (policy_change && $urandom % 3 == 0) begin
       cfg.policy = 1 - cfg.policy;
-      changes = {changes, " policy"};
+      changed["policy"]++;
     end
     for (int n = 0; n < count; n++) begin
       case ($urandom % (scalars_only ? 3 : 7))
         0: begin
           cfg.pic_qp = tq_stim::urange(0, 51);
-          changes = {changes, " qp"};
+          changed["qp"]++;
         end
         1: begin
           cfg.cb_qp_offset = tq_stim::urange(-12, 12);
           cfg.cr_qp_offset = tq_stim::urange(-12, 12);
-          changes = {changes, " chroma-offsets"};
+          changed["chroma-offsets"]++;
         end
         2: begin
           cfg.round_intra = tq_stim::urange(0, 255);
           cfg.round_inter = tq_stim::urange(0, 255);
-          changes = {changes, " rounding"};
+          changed["rounding"]++;
         end
         3: begin
           new_lists(cfg);
-          changes = {changes, " scaling-lists"};
+          changed["scaling-lists"]++;
         end
         4: begin
           new_lambda(cfg);
-          changes = {changes, " lambda"};
+          changed["lambda"]++;
         end
         5: begin
           new_rate_tables(cfg);
-          changes = {changes, " coefficient-bits"};
+          changed["coefficient-bits"]++;
         end
         default: begin
           cfg.bits_i4_mpm = tq_stim::urange(0, 255);
@@ -211,7 +209,7 @@ class tq_switch_tests extends tq_tests;
             cfg.bits_chroma[i] = tq_stim::urange(0, 255);
             cfg.bits_inter[i]  = tq_stim::urange(0, 255);
           end
-          changes = {changes, " mode-bits"};
+          changed["mode-bits"]++;
         end
       endcase
     end
@@ -409,15 +407,14 @@ class tq_switch_tests extends tq_tests;
       e.prev_same   = last_pic[s];
       e.prev_commit = last_commit[s];
       if (last_pic[s] < 0) begin
-        e.commit  = 1'b1;
-        e.first   = 1'b1;
-        e.ready   = 1'b1;
-        e.cfg     = first_cfg();
-        e.changes = " first";
+        e.commit = 1'b1;
+        e.first  = 1'b1;
+        e.ready  = 1'b1;
+        e.cfg    = first_cfg();
       end else begin
         e.commit = tq_stim::urange(0, 99) < commit_pct;
         e.scalars_only = e.prev_same == i - 1 && plan[i-1].commit;
-        if (e.commit) e.cfg = mutate(last_cfg[s], e.scalars_only, e.changes);
+        if (e.commit) e.cfg = mutate(last_cfg[s], e.scalars_only);
         else e.cfg = last_cfg[s];
         e.ready = !e.commit;
       end
@@ -654,6 +651,10 @@ class tq_switch_tests extends tq_tests;
                         ));
   endtask
 
+  function int times(string field);
+    return changed.exists(field) ? changed[field] : 0;
+  endfunction
+
   function void report_figures(int next_to_abort, int starved);
     real wait_mean = (switches.count == 0) ? 0.0 : real'(wait_s1_total) / real'(switches.count);
     $display("switch: %0d switches measured, bubbles per switch mean %0.1f, worst %0d (limit %0d)",
@@ -673,6 +674,11 @@ class tq_switch_tests extends tq_tests;
         "switch: not measured: %0d starts after an aborted picture, %0d with the source input idle",
         next_to_abort, starved);
     $display("switch: %0d shadow words written after setup", apb_writes);
+    $display(
+        "switch: commits changed size %0d, type %0d, policy %0d, qp %0d, chroma offsets %0d, rounding %0d, scaling lists %0d, lambda %0d, coefficient bits %0d, mode bits %0d",
+        times("size"), times("type"), times("policy"), times("qp"), times("chroma-offsets"), times(
+        "rounding"), times("scaling-lists"), times("lambda"), times("coefficient-bits"), times(
+        "mode-bits"));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -755,8 +761,7 @@ class tq_switch_tests extends tq_tests;
       int                gen_old = env.sb.st[old_stream].gen;
       int                gen_new = env.sb.st[new_stream].gen;
       int                writes;
-      string             changes;
-      tq_bank_cfg        next_new = mutate(cfg[new_stream], 1'b0, changes);
+      tq_bank_cfg        next_new = mutate(cfg[new_stream], 1'b0);
       tq_bank_cfg        next_old;
       tq_picture         pic_a;
       tq_picture         pic_b;
@@ -772,7 +777,7 @@ class tq_switch_tests extends tq_tests;
       next_new.height_mbs = 1 + r % 2;
       write_shadow(new_stream, next_new, writes);
       if (r == 2) begin
-        next_old = mutate(cfg[old_stream], 1'b0, changes);
+        next_old = mutate(cfg[old_stream], 1'b0);
         next_old.width_mbs = 4;
         write_shadow(old_stream, next_old, writes);
       end
