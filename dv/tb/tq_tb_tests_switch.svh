@@ -102,6 +102,7 @@ class tq_switch_tests extends tq_tests;
   int commit_pct = 50;
   int repeat_pct = 15;
   int abort_pct = 5;
+  int ready_min = 20;  // least TREADY chance drawn for an output, percent
   int apb_writes;
   int changed[string];  // commits that changed each field
   bit [127:0] headers[2][$];  // record, pixel
@@ -362,8 +363,8 @@ class tq_switch_tests extends tq_tests;
 
   // random backpressure on both outputs, changed with every picture
   function void pressure();
-    env.knobs.rec_ready_pct  = tq_stim::urange(20, 100);
-    env.knobs.pix_ready_pct  = tq_stim::urange(20, 100);
+    env.knobs.rec_ready_pct  = tq_stim::urange(ready_min, 100);
+    env.knobs.pix_ready_pct  = tq_stim::urange(ready_min, 100);
     env.knobs.stall_permille = tq_stim::urange(0, 2);
     env.knobs.stall_max      = 400;
   endfunction
@@ -611,6 +612,7 @@ class tq_switch_tests extends tq_tests;
     void'($value$plusargs("PICS=%d", pics));
     void'($value$plusargs("COMMIT_PCT=%d", commit_pct));
     void'($value$plusargs("ABORT_PCT=%d", abort_pct));
+    void'($value$plusargs("READY_MIN=%d", ready_min));
     policy_change = $test$plusargs("SWITCH_POLICY");
     env.knobs.src_gap_pct = 0;
     env.knobs.cand_gap_pct = 0;
