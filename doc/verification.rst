@@ -132,4 +132,94 @@ malformed           every malformed source kind, then a clean picture
 tables_random       random tables whose rate sums saturate
 perf                cycles per MB, full policy, I and P pictures
 perf_p              cycles per MB with four motion-estimator candidates
+switch              200 and more stream and configuration switches under
+                    backpressure, with their input bubbles (Section 5)
+switch_last_mb      a commit and a stream switch on the last MB, 64 wide,
+                    with the record, the pixel and both outputs stalled
 =================== ==========================================================
+
+5 Stream and configuration switches
+===================================
+
+5.1 Measurement
+---------------
+
+Switch bubbles are counted as the microarchitecture defines them (Switch
+bubbles section). The probe ``tq_switch_mon`` is bound into ``tq_top`` and
+only observes. At every ``cost_mb_start`` it records the cycle, the MB's
+stream, tag and position from the working set, and the cycle of the last
+``cost_s2_release`` before it. At the source port it sees the picture starts
+and the last cycle in which TVALID was low. The bubbles of a start are the
+cycles strictly between that release and the start.
+
+A picture start is a switch when its stream differs from that of the
+previous picture or when it takes a commit. The test checks the generation
+of every picture start against its plan, so a start counted as a commit has
+taken exactly one. A start is left out of the figures, and printed, when the
+previous picture was aborted, because the discarded rest of that picture
+holds the source input, or when source TVALID was low in any cycle from the
+stage-2 start of the MB before it. The test fails when fewer than 200
+switches are measured or when one takes more than 40 bubbles. Picture
+starts that are no switch and MB starts inside pictures are printed for
+comparison.
+
+5.2 Stimulus
+------------
+
+The ``switch`` test plans 260 pictures of 4x1 to 6x3 MBs, half of them 64
+pixels wide, over all eight streams. The streams run in rounds of random
+order, and about one picture in seven is followed by another of its stream.
+After a stream's first picture, half of its pictures take a commit that
+changes one to three of the picture QP, the chroma QP offsets, the scaling
+lists with their multipliers, lambda, the coefficient-bit tables, the
+rounding and the mode bits, and often the picture size and type. Firmware
+writes only the shadow words that differ from the bank's image while the
+stream's pictures run, and commits once the stream's previous picture has
+started. About one picture in twenty is aborted after one MB or more. For
+every picture, each output draws a TREADY chance between 20 and 100 percent
+(from 5 percent with ``+READY_MIN=5`` in seed 2) and stalls of up to 400
+cycles. The source and candidate inputs have no gaps, and at most
+three pictures wait at the source ahead of the one entering. Scoreboarding
+and the one-generation-per-picture check stay on.
+
+The policy bit is left unchanged by default, because the pruned policy is
+not built yet. The plusarg ``+SWITCH_POLICY`` makes commits toggle it.
+
+``switch_last_mb`` runs three rounds at 64 pixels wide. In each, picture A
+of one stream and picture B of another are queued back to back. Once the
+last MB of A is taken, one output (record, then pixel, then both) is held
+for 1,500 cycles and the commit of B's stream is written, in the last round
+with a commit of A's stream too. Once B has started, the output is held for
+3,000 cycles more. The test checks that B started before the last MB of A
+left, that the last MB of A carries A's generation on both outputs, that
+every MB of B carries the next generation of its stream, that A's stream
+takes its own commit with its next picture, and the bubbles of each switch.
+
+5.3 Results
+-----------
+
+Table 4 gives the figures that ``make switch`` printed for seeds 1 and 2
+of the regression list, under the full policy.
+
+Table 4. Switch bubbles.
+
+================================= ============ ======== ========
+Figure                            Limit        Seed 1   Seed 2
+================================= ============ ======== ========
+Switches measured                 at least 200 222      223
+Bubbles per switch, mean                       2.0      2.0
+Bubbles per switch, worst         40           2        2
+Starts after an aborted picture                12       10
+Starts with the source idle                    1        5
+Starts without a switch, worst                 2        2
+MB starts inside pictures, worst               2        2
+================================= ============ ======== ========
+
+Every stage-2 restart took 2 bubbles, at a switch as inside a picture. The
+starts with the source idle are those where firmware had not yet finished a
+commit when the source ran out of pictures. The
+first MB of a new picture began stage 1 at least 406 cycles before the
+release of the last MB of the previous one, so stage 1 never held stage 2
+back in these runs. ``switch_last_mb`` measured 2 bubbles in each of its
+switches. The pruned policy shortens the stage-2 time of an MB, which
+shrinks that margin, and it is not measured here.
