@@ -45,6 +45,12 @@ perf: clips
 ratio: clips
 	bash dv/scripts/cost_ratio.sh $(BUILD)/ratio $(BUILD)/clips $(JOBS)
 
+# every seed of the switch test, then its bubble figures
+.PHONY: switch
+switch:
+	bash dv/scripts/run_tests.sh $(BUILD)/switch $(BUILD)/clips 2 switch; \
+	status=$$?; grep -h '^switch: ' $(BUILD)/switch/switch_s*.log; exit $$status
+
 # -----------------------------------------------------------------------------
 # Elaboration through synthesis
 # -----------------------------------------------------------------------------

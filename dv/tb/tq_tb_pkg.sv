@@ -29,5 +29,6 @@ package tq_tb_pkg;
   `include "tq_tb_me.svh"
   `include "tq_tb_tests_ctrl.svh"
   `include "tq_tb_tests_pruned.svh"
+  `include "tq_tb_tests_switch.svh"
 
 endpackage

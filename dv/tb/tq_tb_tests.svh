@@ -3,6 +3,7 @@
 // =============================================================================
 
 typedef class tq_pruned_tests;
+typedef class tq_switch_tests;
 
 class tq_tests;
   tq_env            env;
@@ -853,6 +854,8 @@ class tq_tests;
           "pruned_clip_i", "pruned_clip_p", "pruned_rand_intra", "pruned_rand_inter",
           "pruned_slices", "pruned_plane", "pruned_qp":
       tq_pruned_tests::launch(env, name);
+      "switch":         tq_switch_tests::launch(env, name);
+      "switch_last_mb": tq_switch_tests::launch(env, name);
       default:          tq_tb_report::note_fail({"unknown test '", name, "'"});
     endcase
   endtask
