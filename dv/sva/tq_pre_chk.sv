@@ -345,3 +345,135 @@ bind tq_pre_cand tq_pre_cand_chk u_tq_pre_cand_chk (
     .body_pred      (body_pred),
     .cand_addr_q    (cand_addr_q)
 );
+
+// -----------------------------------------------------------------------------
+// SPP ranking
+// -----------------------------------------------------------------------------
+module tq_pre_spp_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 1:0] slot_clear,
+    input logic        row_done,
+    input logic [ 1:0] row_index,
+    input logic        row_slot,
+    input logic [ 1:0] spp_done,
+    input logic        issue_active_q,
+    input logic        issue_valid,
+    input logic [ 3:0] issue_blk_q,
+    input logic        store,
+    input logic        slot_p5,
+    input logic        second_ok_p5,
+    input logic [ 8:0] first_p5,
+    input logic [ 8:0] second_p5,
+    input logic [ 3:0] first_mode,
+    input logic [ 3:0] second_mode,
+    input logic [10:0] first_cost,
+    input logic [10:0] second_cost,
+    input logic        rd_slot,
+    input logic [ 3:0] pre_spp_m1,
+    input logic [ 3:0] pre_spp_m2,
+    input logic        pre_spp_has2,
+    input logic [10:0] pre_spp_c1,
+    input logic [10:0] pre_spp_c2
+);
+
+  localparam int DONE_LIMIT = 24;
+
+  a_row_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_done |-> !issue_active_q || issue_blk_q[1:0] == 2'd3)
+  else $error("luma row complete while the previous row is still being issued");
+
+  a_issue_in_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_blk_q[1:0] != 2'd3 |=> issue_active_q)
+  else $error("row issue stopped before its fourth block");
+
+  genvar s;
+  generate
+    for (s = 0; s < 2; s = s + 1) begin : g_slot
+      a_done_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          row_done && row_index == 2'd3 && row_slot == s
+          |-> ##[1:DONE_LIMIT] (spp_done[s] || slot_clear[s]))
+      else $error("slot %0d ranking later than %0d cycles after its last luma row", s, DONE_LIMIT);
+
+      a_done_holds :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          spp_done[s] && !slot_clear[s] |=> spp_done[s])
+      else $error("slot %0d lost its ranking without a clear", s);
+
+      a_clear_drops :
+      assert property (@(posedge clk) disable iff (!rst_n) slot_clear[s] |=> !spp_done[s])
+      else $error("slot %0d kept its ranking through a clear", s);
+
+      c_done :
+      cover property (@(posedge clk) disable iff (!rst_n) $rose(spp_done[s]));
+      c_clear_in_flight :
+      cover property (@(posedge clk) disable iff (!rst_n) slot_clear[s] && store && slot_p5 == s);
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Ranking
+  // ---------------------------------------------------------------------------
+  a_one_first :
+  assert property (@(posedge clk) disable iff (!rst_n) store |-> $onehot(
+      first_p5
+  ) && $onehot(
+      second_p5
+  ) && (first_p5 & second_p5) == '0)
+  else $error("ranking without exactly one first and one second mode");
+
+  a_rank_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store && second_ok_p5 |-> first_cost < second_cost ||
+      (first_cost == second_cost && first_mode < second_mode))
+  else $error("second mode ranked ahead of the first");
+
+  a_dc_stays :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store && !second_ok_p5 |-> first_mode == 4'd2 && second_mode == 4'd0 && second_cost == '0)
+  else $error("block without a second mode whose first mode is not DC");
+
+  a_read_range :
+  assert property (@(posedge clk) disable iff (!rst_n) spp_done[rd_slot] |-> !$isunknown(
+      {pre_spp_m1, pre_spp_m2, pre_spp_has2, pre_spp_c1, pre_spp_c2}
+  ) && pre_spp_m1 <= 4'd8 && pre_spp_m2 <= 4'd8)
+  else $error("ranking read of a done slot unknown or out of range");
+
+  c_only_dc :
+  cover property (@(posedge clk) disable iff (!rst_n) store && !second_ok_p5);
+  c_tie :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      store && second_ok_p5 && first_cost == second_cost);
+
+endmodule
+
+bind tq_pre_spp tq_pre_spp_chk u_tq_pre_spp_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .slot_clear    (slot_clear),
+    .row_done      (row_done),
+    .row_index     (row_index),
+    .row_slot      (row_slot),
+    .spp_done      (spp_done),
+    .issue_active_q(issue_active_q),
+    .issue_valid   (issue_valid),
+    .issue_blk_q   (issue_blk_q),
+    .store         (store),
+    .slot_p5       (slot_p5),
+    .second_ok_p5  (second_ok_p5),
+    .first_p5      (first_p5),
+    .second_p5     (second_p5),
+    .first_mode    (first_mode),
+    .second_mode   (second_mode),
+    .first_cost    (first_cost),
+    .second_cost   (second_cost),
+    .rd_slot       (rd_slot),
+    .pre_spp_m1    (pre_spp_m1),
+    .pre_spp_m2    (pre_spp_m2),
+    .pre_spp_has2  (pre_spp_has2),
+    .pre_spp_c1    (pre_spp_c1),
+    .pre_spp_c2    (pre_spp_c2)
+);
