@@ -8,6 +8,7 @@ rtl/core/tq_regs_dq.v
 rtl/core/tq_regs_ws.v
 rtl/core/tq_regs_pic.v
 rtl/core/tq_pre_cand.v
+rtl/core/tq_pre_spp.v
 rtl/core/tq_pre.v
 rtl/core/tq_nbr.v
 rtl/core/tq_ipred.v

@@ -26,10 +26,10 @@ markers: abc bmc3
 cover: smtbmc yices
 
 [script]
-prove: read_slang -I. tq_regs.v tq_regs_bank.v tq_regs_dq.v tq_regs_ws.v tq_regs_pic.v tq_pre.v tq_pre_cand.v tq_pool.v tq_out.v tq_ram_sp.v tq_formal_chk.sv tq_out_env.sv --top tq_out_env
-markers: read_slang -I. tq_regs.v tq_regs_bank.v tq_regs_dq.v tq_regs_ws.v tq_regs_pic.v tq_pre.v tq_pre_cand.v tq_pool.v tq_out.v tq_ram_sp.v tq_formal_chk.sv tq_out_env.sv --top tq_out_env
-cover: read_slang -I. tq_regs.v tq_regs_bank.v tq_regs_dq.v tq_regs_ws.v tq_regs_pic.v tq_pre.v tq_pre_cand.v tq_pool.v tq_out.v tq_ram_sp.v tq_formal_chk.sv tq_out_env.sv --top tq_out_env
-progress: read_slang -I. tq_regs.v tq_regs_bank.v tq_regs_dq.v tq_regs_ws.v tq_regs_pic.v tq_pre.v tq_pre_cand.v tq_pool.v tq_out.v tq_ram_sp.v tq_formal_chk.sv -DTQ_FORMAL_FAIR tq_out_env.sv --top tq_out_env
+prove: read_slang -I. tq_regs.v tq_regs_bank.v tq_regs_dq.v tq_regs_ws.v tq_regs_pic.v tq_pre.v tq_pre_cand.v tq_pre_spp.v tq_pool.v tq_out.v tq_ram_sp.v tq_formal_chk.sv tq_out_env.sv --top tq_out_env
+markers: read_slang -I. tq_regs.v tq_regs_bank.v tq_regs_dq.v tq_regs_ws.v tq_regs_pic.v tq_pre.v tq_pre_cand.v tq_pre_spp.v tq_pool.v tq_out.v tq_ram_sp.v tq_formal_chk.sv tq_out_env.sv --top tq_out_env
+cover: read_slang -I. tq_regs.v tq_regs_bank.v tq_regs_dq.v tq_regs_ws.v tq_regs_pic.v tq_pre.v tq_pre_cand.v tq_pre_spp.v tq_pool.v tq_out.v tq_ram_sp.v tq_formal_chk.sv tq_out_env.sv --top tq_out_env
+progress: read_slang -I. tq_regs.v tq_regs_bank.v tq_regs_dq.v tq_regs_ws.v tq_regs_pic.v tq_pre.v tq_pre_cand.v tq_pre_spp.v tq_pool.v tq_out.v tq_ram_sp.v tq_formal_chk.sv -DTQ_FORMAL_FAIR tq_out_env.sv --top tq_out_env
 prep -top tq_out_env
 prove: flatten
 prove: chformal -remove c:*f_out_rec_marker c:*f_out_pix_marker
@@ -46,6 +46,7 @@ markers: chformal -assert -remove c:*f_out_* c:*f_out_rec_marker c:*f_out_pix_ma
 ../../rtl/core/tq_regs_ws.v
 ../../rtl/core/tq_pre.v
 ../../rtl/core/tq_pre_cand.v
+../../rtl/core/tq_pre_spp.v
 ../../rtl/core/tq_regs_pic.v
 ../../rtl/core/tq_pool.v
 ../../rtl/core/tq_out.v

@@ -16,7 +16,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -I. tq_regs.v tq_regs_bank.v tq_regs_dq.v tq_regs_ws.v tq_regs_pic.v tq_pre.v tq_pre_cand.v tq_pool.v tq_out.v tq_ram_sp.v tq_formal_chk.sv tq_pool_env.sv --top tq_pool_env
+read_slang -I. tq_regs.v tq_regs_bank.v tq_regs_dq.v tq_regs_ws.v tq_regs_pic.v tq_pre.v tq_pre_cand.v tq_pre_spp.v tq_pool.v tq_out.v tq_ram_sp.v tq_formal_chk.sv tq_pool_env.sv --top tq_pool_env
 prep -top tq_pool_env
 
 [files]
@@ -27,6 +27,7 @@ prep -top tq_pool_env
 ../../rtl/core/tq_regs_ws.v
 ../../rtl/core/tq_pre.v
 ../../rtl/core/tq_pre_cand.v
+../../rtl/core/tq_pre_spp.v
 ../../rtl/core/tq_regs_pic.v
 ../../rtl/core/tq_pool.v
 ../../rtl/core/tq_out.v

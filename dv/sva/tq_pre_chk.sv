@@ -55,7 +55,9 @@ module tq_pre_chk (
     input logic         pre_s2_slot_ws,
     input logic         pre_s2_slot_nbr,
     input logic         s2_slot_src_q,
-    input logic         s2_slot_hdr_q
+    input logic         s2_slot_hdr_q,
+    input logic         s2_slot_spp_q,
+    input logic [  1:0] spp_done
 );
 
   // ---------------------------------------------------------------------------
@@ -188,8 +190,18 @@ module tq_pre_chk (
 
   a_slot_copies :
   assert property (@(posedge clk) disable iff (!rst_n)
-      {pre_s2_slot_ws, pre_s2_slot_nbr, s2_slot_src_q, s2_slot_hdr_q} == {4{s2_ptr_q}})
+      {pre_s2_slot_ws, pre_s2_slot_nbr, s2_slot_src_q, s2_slot_hdr_q, s2_slot_spp_q} ==
+      {5{s2_ptr_q}})
   else $error("a copy of the stage-2 slot differs from the original");
+
+  a_s2_ranked :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_s2_valid |-> spp_done[pre_s2_slot])
+  else $error("stage 2 offered a slot before its SPP ranking was stored");
+
+  a_ranked_filled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pre_s1_start |=> !spp_done[$past(pre_s1_slot)])
+  else $error("SPP ranking of an earlier MB left in a restarted slot");
 
   a_drain_not_full :
   assert property (@(posedge clk) disable iff (!rst_n) (slot_drain_q & slot_filled_q) == 2'b00)
@@ -282,7 +294,9 @@ bind tq_pre tq_pre_chk u_tq_pre_chk (
     .pre_s2_slot_ws      (pre_s2_slot_ws),
     .pre_s2_slot_nbr     (pre_s2_slot_nbr),
     .s2_slot_src_q       (s2_slot_src_q),
-    .s2_slot_hdr_q       (s2_slot_hdr_q)
+    .s2_slot_hdr_q       (s2_slot_hdr_q),
+    .s2_slot_spp_q       (s2_slot_spp_q),
+    .spp_done            (spp_done)
 );
 
 // -----------------------------------------------------------------------------

@@ -14,6 +14,7 @@ module tq_nbr (
     input  wire       pre_s1_slice,
     input  wire [8:0] pre_s1_width,
     output wire [1:0] nbr_fetch_done,
+    output wire [2:0] nbr_s1_avail,
 
     // Stage-2 context
     input  wire         pre_s2_slot,
@@ -142,6 +143,9 @@ module tq_nbr (
   wire avail_b = has_above & (above_row_in | (above_row_eq & (pre_s1_mbx >= first_x)));
   wire avail_c = has_above & has_right & (above_row_in | (above_row_eq & (right_x >= first_x)));
   wire avail_d = has_above & has_left & (above_row_in | (above_row_eq & (left_x >= first_x)));
+
+  // By position and slice only, for the SPP ranking in stage 1
+  assign nbr_s1_avail = {avail_d, avail_b, avail_a};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

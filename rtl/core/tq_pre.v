@@ -59,6 +59,7 @@ module tq_pre (
     output wire [  7:0] pre_s1_height,
     input  wire [  1:0] regs_ws_done,
     input  wire [  1:0] nbr_fetch_done,
+    input  wire [  2:0] nbr_s1_avail,
     output wire         pre_s2_valid,
     output wire         pre_s2_slot,
     output wire         pre_s2_slot_ws,
@@ -80,6 +81,12 @@ module tq_pre (
     input  wire [  1:0] inter_cand_idx,
     input  wire [  4:0] inter_cand_beat,
     output wire [127:0] pre_cand_data,
+    input  wire [  3:0] cost_spp_blk,
+    output wire [  3:0] pre_spp_m1,
+    output wire [  3:0] pre_spp_m2,
+    output wire         pre_spp_has2,
+    output wire [ 10:0] pre_spp_c1,
+    output wire [ 10:0] pre_spp_c2,
 
     // Error events
     output wire       pre_ev_cand_ignored,
@@ -129,6 +136,7 @@ module tq_pre (
   reg s2_slot_nbr_q;
   reg s2_slot_src_q;
   reg s2_slot_hdr_q;
+  reg s2_slot_spp_q;
   reg [QID_W-1:0] slot_qid_q[0:SLOTS-1];
   reg [COUNT_W-1:0] slot_ncand_q[0:SLOTS-1];
   reg [TQ_FLAG_W-1:0] slot_flags_q[0:SLOTS-1];
@@ -297,6 +305,7 @@ module tq_pre (
   wire s2_drop = cost_s2_release & cost_s2_drop;
   wire [SLOTS-1:0] drain_done = slot_drain_q & regs_ws_done & nbr_fetch_done & ~slot_restart &
       {SLOTS{~s2_drop}};
+  wire [SLOTS-1:0] spp_done;
   wire mb_finish = (src_state_q == SRC_WAIT) & mb_resp_q & cand_idle & ~(|drain_done) &
       ~s2_drop & ~req_valid_q;
 
@@ -492,18 +501,21 @@ module tq_pre (
       s2_slot_nbr_q <= 1'b0;
       s2_slot_src_q <= 1'b0;
       s2_slot_hdr_q <= 1'b0;
+      s2_slot_spp_q <= 1'b0;
     end else if (cost_s2_release) begin
       s2_slot_ws_q  <= ~s2_slot_ws_q;
       s2_slot_nbr_q <= ~s2_slot_nbr_q;
       s2_slot_src_q <= ~s2_slot_src_q;
       s2_slot_hdr_q <= ~s2_slot_hdr_q;
+      s2_slot_spp_q <= ~s2_slot_spp_q;
     end
   end
 
   assign pre_s2_slot = s2_ptr_q;
   assign pre_s2_slot_ws = s2_slot_ws_q;
   assign pre_s2_slot_nbr = s2_slot_nbr_q;
-  assign pre_s2_valid = slot_filled_q[s2_ptr_q] & regs_ws_done[s2_ptr_q] & nbr_fetch_done[s2_ptr_q];
+  assign pre_s2_valid = slot_filled_q[s2_ptr_q] & regs_ws_done[s2_ptr_q] &
+      nbr_fetch_done[s2_ptr_q] & spp_done[s2_ptr_q];
   assign pre_s2_qid = slot_qid_q[s2_ptr_q];
   assign pre_s2_ncand = slot_ncand_q[s2_ptr_q];
   assign pre_s2_flags = slot_flags_q[s2_ptr_q];
@@ -680,5 +692,43 @@ module tq_pre (
 
   assign pre_src_l = s2_slot_src_q ? src_l1 : src_l0;
   assign pre_src_x = s2_slot_src_q ? src_x1 : src_x0;
+
+  // ---------------------------------------------------------------------------
+  // SPP ranking
+  // ---------------------------------------------------------------------------
+  // A luma row of blocks is complete with the last beat of its fourth pixel row
+  wire row_done = pix_take & ~pix_chroma & (beat_q[2:0] == 3'd7) & mb_started_q;
+
+  // A slot drops its ranking when it drains or is released. Both come after the
+  // last pixel beat of its MB, and a slot restarts only after one of them.
+  wire [SLOTS-1:0] s2_free = {cost_s2_release & s2_ptr_q, cost_s2_release & ~s2_ptr_q};
+  wire [SLOTS-1:0] spp_clear = drain_done | s2_free;
+
+  wire spp_rd_slot;
+  wire [3:0] spp_rd_blk;
+  wire [TQ_BLK_W-1:0] spp_rd_data = spp_rd_slot ? luma1_q[spp_rd_blk] : luma0_q[spp_rd_blk];
+
+  tq_pre_spp u_spp (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .pre_s1_start(pre_s1_start),
+      .pre_s1_slot (pre_s1_slot),
+      .nbr_s1_avail(nbr_s1_avail),
+      .slot_clear  (spp_clear),
+      .row_done    (row_done),
+      .row_index   (beat_q[4:3]),
+      .row_slot    (fill_ptr_q),
+      .spp_rd_slot (spp_rd_slot),
+      .spp_rd_blk  (spp_rd_blk),
+      .spp_rd_data (spp_rd_data),
+      .spp_done    (spp_done),
+      .rd_slot     (s2_slot_spp_q),
+      .cost_spp_blk(cost_spp_blk),
+      .pre_spp_m1  (pre_spp_m1),
+      .pre_spp_m2  (pre_spp_m2),
+      .pre_spp_has2(pre_spp_has2),
+      .pre_spp_c1  (pre_spp_c1),
+      .pre_spp_c2  (pre_spp_c2)
+  );
 
 endmodule

@@ -185,6 +185,7 @@ module tq_top (
   wire pre_ev_src_malformed;
   wire [TQ_STREAM_W-1:0] pre_ev_stream;
   wire [1:0] nbr_fetch_done;
+  wire [2:0] nbr_s1_avail;
   wire [3:0] nbr_avail;
   wire [TQ_BLK_W-1:0] nbr_top_y;
   wire [31:0] nbr_topright_y;
@@ -221,6 +222,19 @@ module tq_top (
   wire cost_s2_release;
   wire cost_s2_drop;
   wire [3:0] cost_src_blk;
+
+  // SPP ranking read port. tq_cost does not read it yet, so the block is held
+  // at zero and the ranking is left unused.
+  wire [3:0] cost_spp_blk;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3:0] pre_spp_m1;
+  wire [3:0] pre_spp_m2;
+  wire pre_spp_has2;
+  wire [10:0] pre_spp_c1;
+  wire [10:0] pre_spp_c2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign cost_spp_blk = 4'd0;
+
   wire cost_wb_valid;
   wire [TQ_BLK_W-1:0] cost_wb_bottom_y;
   wire [TQ_BLK_W-1:0] cost_wb_right_y;
@@ -505,6 +519,7 @@ module tq_top (
       .pre_s1_height       (pre_s1_height),
       .regs_ws_done        (regs_ws_done),
       .nbr_fetch_done      (nbr_fetch_done),
+      .nbr_s1_avail        (nbr_s1_avail),
       .pre_s2_valid        (pre_s2_valid),
       .pre_s2_slot         (pre_s2_slot),
       .pre_s2_slot_ws      (pre_s2_slot_ws),
@@ -524,6 +539,12 @@ module tq_top (
       .inter_cand_idx      (inter_cand_idx),
       .inter_cand_beat     (inter_cand_beat),
       .pre_cand_data       (pre_cand_data),
+      .cost_spp_blk        (cost_spp_blk),
+      .pre_spp_m1          (pre_spp_m1),
+      .pre_spp_m2          (pre_spp_m2),
+      .pre_spp_has2        (pre_spp_has2),
+      .pre_spp_c1          (pre_spp_c1),
+      .pre_spp_c2          (pre_spp_c2),
       .pre_ev_cand_ignored (pre_ev_cand_ignored),
       .pre_ev_cand_missing (pre_ev_cand_missing),
       .pre_ev_cand_framing (pre_ev_cand_framing),
@@ -544,6 +565,7 @@ module tq_top (
       .pre_s1_slice     (pre_s1_slice),
       .pre_s1_width     (pre_s1_width),
       .nbr_fetch_done   (nbr_fetch_done),
+      .nbr_s1_avail     (nbr_s1_avail),
       .pre_s2_slot      (pre_s2_slot_nbr),
       .cost_mb_start    (cost_mb_start),
       .nbr_avail        (nbr_avail),

@@ -17,6 +17,7 @@ package tb_nbr_pkg;
     bit         dropped;
     int         hold;
     bit [  3:0] avail;
+    bit [  2:0] s1_avail;
 
     bit [127:0] bottom_y;
     bit [127:0] right_y;
@@ -123,6 +124,10 @@ package tb_nbr_pkg;
           endcase
           if (x == 0 && y == 0) m.slice = 1'b1;
           if (m.slice) first = y * width + x;
+          // stage 1 knows position and slice, not yet the drops
+          m.s1_avail[0] = neighbor_in(width, x - 1, y, first);
+          m.s1_avail[1] = neighbor_in(width, x, y - 1, first);
+          m.s1_avail[2] = neighbor_in(width, x - 1, y - 1, first);
           m.avail[0] = neighbor_ok(base, width, x - 1, y, first);
           m.avail[1] = neighbor_ok(base, width, x, y - 1, first);
           m.avail[2] = neighbor_ok(base, width, x - 1, y - 1, first);
@@ -158,6 +163,7 @@ module tb_nbr;
   logic         pre_s1_slice = 1'b0;
   logic [  8:0] pre_s1_width = '0;
   logic [  1:0] nbr_fetch_done;
+  logic [  2:0] nbr_s1_avail;
   logic         pre_s2_slot = 1'b0;
   logic         cost_mb_start = 1'b0;
   logic [  3:0] nbr_avail;
@@ -382,6 +388,8 @@ module tb_nbr;
       pre_s1_width    = 9'(m.width);
       start_at[n]     = cycle;
       fetch_in_flight = 1'b1;
+      #1;
+      expect_bits("nbr_s1_avail", m.n, 512'(nbr_s1_avail), 512'(m.s1_avail));
       @(negedge clk);
       pre_s1_start = 1'b0;
       pre_s1_mbx   = 8'($urandom());

@@ -46,6 +46,7 @@ package tb_pre_pkg;
     bit [  6:0] flags;
     bit [113:0] hdr      [ 4];
     bit [127:0] pred     [ 4] [24];
+    bit [  2:0] avail;
 
     function bit [63:0] descriptor();
       bit [63:0] d = '0;
@@ -341,6 +342,13 @@ module tb_pre;
   logic         out_mk_hold = 1'b0;
   logic         pre_s2_abort;
   logic         cost_s2_drop = 1'b0;
+  logic [  2:0] nbr_s1_avail = '0;
+  logic [  3:0] cost_spp_blk = '0;
+  logic [  3:0] pre_spp_m1;
+  logic [  3:0] pre_spp_m2;
+  logic         pre_spp_has2;
+  logic [ 10:0] pre_spp_c1;
+  logic [ 10:0] pre_spp_c2;
 
   // internal abort requests are taken at once
   assign regs_abort_ack = pre_abort_valid;
@@ -350,6 +358,7 @@ module tb_pre;
   pre_model model;
   int errors = 0;
   int mbs_checked = 0;
+  int spp_blocks = 0;
 
   function automatic void fail(string what);
     errors++;
@@ -416,10 +425,14 @@ module tb_pre;
     end
     if (cost_s2_release) qid_free[pre_s2_qid] <= 1'b1;
 
+    // Neighbor availability counts only in the cycle of pre_s1_start
+    nbr_s1_avail <= 3'($urandom);
+
     if (pre_s1_start && desc_seen > model.mbs.size()) begin
       fail("pre_s1_start for a descriptor beyond the expected ones");
     end else if (pre_s1_start) begin
       automatic pre_mb m = model.mbs[desc_seen-1];
+      m.avail = nbr_s1_avail;
       start_seen++;
       if (!m.kept || pre_s1_mbx != m.x || pre_s1_mby != m.y || pre_s1_width != m.width ||
           pre_s1_height != m.height || pre_s1_slice != (m.slice || (m.x == 0 && m.y == 0)) ||
@@ -568,6 +581,23 @@ module tb_pre;
           fail($sformatf("MB %0d pre_src_l block %0d", m.n, b));
         if (pre_src_x !== m.block(b)) fail($sformatf("MB %0d pre_src_x block %0d", m.n, b));
       end
+      // SPP ranking of each luma block, against the reference
+      for (int b = 0; b < 16; b++) begin
+        tq_spp_ref_pkg::spp_rank e;
+        byte unsigned px[16];
+        bit [127:0] blk = m.block(b);
+        for (int i = 0; i < 16; i++) px[i] = blk[8*i+:8];
+        e = tq_spp_ref_pkg::spp_ref::rank(px, b, m.avail);
+        cost_spp_blk = 4'(b);
+        #1;
+        if (pre_spp_m1 !== 4'(e.m1) || pre_spp_c1 !== 11'(e.c1) || pre_spp_has2 !== e.has2 ||
+            pre_spp_m2 !== 4'(e.m2) || pre_spp_c2 !== 11'(e.c2)) begin
+          fail($sformatf("MB %0d SPP block %0d: got %0d %0d %0d %0d, expected %0d %0d %0d %0d",
+                         m.n, b, pre_spp_m1, pre_spp_c1, pre_spp_m2, pre_spp_c2, e.m1, e.c1, e.m2,
+                         e.c2));
+        end
+        spp_blocks++;
+      end
       for (int c = 0; c < m.ncand; c++) begin
         for (int b = 0; b < 24; b++) begin
           @(negedge clk);
@@ -715,9 +745,10 @@ module tb_pre;
         model.ev_malformed.size() != 0) begin
       fail("events missing");
     end
-    $display("tb_pre: %0d MBs, %0d kept, %0d starts, %0d groups with %0d stale, %0d queue drops",
-             model.mbs.size(), kept_seen, start_seen, model.groups.size(), model.stale_groups,
-             dq_drops);
+    $display(
+        "tb_pre: %0d MBs, %0d kept, %0d starts, %0d groups with %0d stale, %0d queue drops, %0d SPP blocks",
+        model.mbs.size(), kept_seen, start_seen, model.groups.size(), model.stale_groups, dq_drops,
+        spp_blocks);
     $display("tb_pre: %0d passed, %0d failed", (errors == 0) ? mbs_checked : 0, errors);
     if (errors != 0) $fatal(1, "tb_pre: %0d errors", errors);
     $finish;
