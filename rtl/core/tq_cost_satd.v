@@ -171,16 +171,15 @@ module tq_cost_satd (
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: second butterfly of the columns, magnitudes and the DC
+  // Stage 4: second butterfly of the columns
   // ---------------------------------------------------------------------------
   reg signed [COL2_W-1:0] coef[0:PIXELS-1];
-  reg [MAG_W-1:0] mag[0:PIXELS-1];
-  reg [MAG_W-1:0] mag_p4[0:PIXELS-1];
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [COL2_W-1:0] coef_neg;
-  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [COL2_W-1:0] coef_p4[0:PIXELS-1];
   reg valid_p4;
   reg [MODE_W-1:0] mode_p4;
+  reg [BLK_IDX_W-1:0] blk_p4;
+  reg mode_last_p4;
+  reg last_p4;
 
   always @(*) begin
     for (j = 0; j < 4; j = j + 1) begin
@@ -189,27 +188,83 @@ module tq_cost_satd (
       coef[8+j]  = col1_p3[4+j] - col1_p3[12+j];
       coef[12+j] = col1_p3[4+j] + col1_p3[12+j];
     end
-    // |T| <= 4080 fits 12 bits, so the sign bit of the negation is dropped
-    for (i = 0; i < PIXELS; i = i + 1) begin
-      coef_neg = -coef[i];
-      mag[i]   = coef[i][COL2_W-1] ? coef_neg[MAG_W-1:0] : coef[i][MAG_W-1:0];
-    end
-    mag[0] = {MAG_W{1'b0}};
   end
-
-  // the block DC scaled as the second transform takes it, which drops two
-  // sign bits
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [COL2_W-1:0] dc_full = coef[0] >>> 2;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [  DC_W-1:0] dc_scaled = dc_full[DC_W-1:0];
 
   always @(posedge clk) begin
     if (valid_p3) begin
       for (i = 0; i < PIXELS; i = i + 1) begin
-        mag_p4[i] <= mag[i];
+        coef_p4[i] <= coef[i];
       end
-      mode_p4 <= mode_p3;
+      mode_p4      <= mode_p3;
+      blk_p4       <= blk_p3;
+      mode_last_p4 <= mode_last_p3;
+      last_p4      <= last_p3;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 5: AC magnitudes summed in pairs
+  // ---------------------------------------------------------------------------
+  reg [MAG_W-1:0] mag[0:PIXELS-1];
+  reg [AC8_W-1:0] ac8[0:7];
+  reg [AC8_W-1:0] ac8_p5[0:7];
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [COL2_W-1:0] coef_neg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg valid_p5;
+  reg [MODE_W-1:0] mode_p5;
+
+  always @(*) begin
+    // |T| <= 4080 fits 12 bits, so the sign bit of the negation is dropped
+    for (i = 0; i < PIXELS; i = i + 1) begin
+      coef_neg = -coef_p4[i];
+      mag[i]   = coef_p4[i][COL2_W-1] ? coef_neg[MAG_W-1:0] : coef_p4[i][MAG_W-1:0];
+    end
+    mag[0] = {MAG_W{1'b0}};
+    for (i = 0; i < 8; i = i + 1) begin
+      ac8[i] = {1'b0, mag[2*i]} + {1'b0, mag[2*i+1]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid_p4) begin
+      for (i = 0; i < 8; i = i + 1) begin
+        ac8_p5[i] <= ac8[i];
+      end
+      mode_p5 <= mode_p4;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages 6 and 7: rest of the AC adder tree
+  // ---------------------------------------------------------------------------
+  reg [AC4_W-1:0] ac4[0:3];
+  reg [AC2_W-1:0] ac2[0:1];
+  reg [AC2_W-1:0] ac2_p6[0:1];
+  reg [AC_W-1:0] ac_p7;
+  reg valid_p6;
+  reg valid_p7;
+  reg [MODE_W-1:0] mode_p6;
+  reg [MODE_W-1:0] mode_p7;
+
+  always @(*) begin
+    for (i = 0; i < 4; i = i + 1) begin
+      ac4[i] = {1'b0, ac8_p5[2*i]} + {1'b0, ac8_p5[2*i+1]};
+    end
+    for (i = 0; i < 2; i = i + 1) begin
+      ac2[i] = {1'b0, ac4[2*i]} + {1'b0, ac4[2*i+1]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid_p5) begin
+      ac2_p6[0] <= ac2[0];
+      ac2_p6[1] <= ac2[1];
+      mode_p6   <= mode_p5;
+    end
+    if (valid_p6) begin
+      ac_p7   <= {1'b0, ac2_p6[0]} + {1'b0, ac2_p6[1]};
+      mode_p7 <= mode_p6;
     end
   end
 
@@ -219,96 +274,63 @@ module tq_cost_satd (
   // The mode's last DC goes straight into the copy for the second transform,
   // so the next mode can overwrite the array in the following cycle.
   reg signed [DC_W-1:0] dc_array_q[0:PIXELS-1];
-  reg signed [DC_W-1:0] dc_p4[0:PIXELS-1];
-  reg u_valid_p4;
-  reg [MODE_W-1:0] u_mode_p4;
-  reg u_last_p4;
+  reg signed [DC_W-1:0] dc_p5[0:PIXELS-1];
+  reg u_valid_p5;
+  reg [MODE_W-1:0] u_mode_p5;
+  reg u_last_p5;
 
-  always @(posedge clk) begin
-    if (valid_p3) begin
-      dc_array_q[blk_p3] <= dc_scaled;
-    end
-    if (valid_p3 & mode_last_p3) begin
-      for (i = 0; i < PIXELS; i = i + 1) begin
-        dc_p4[i] <= (blk_p3 == i[BLK_IDX_W-1:0]) ? dc_scaled : dc_array_q[i];
-      end
-      u_mode_p4 <= mode_p3;
-      u_last_p4 <= last_p3;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stages 5 and 6: AC adder tree
-  // ---------------------------------------------------------------------------
-  reg [AC8_W-1:0] ac8[0:7];
-  reg [AC4_W-1:0] ac4[0:3];
-  reg [AC4_W-1:0] ac4_p5[0:3];
-  reg [AC2_W-1:0] ac2[0:1];
-  reg [AC_W-1:0] ac_sum;
-  reg [AC_W-1:0] ac_p6;
-  reg valid_p5;
-  reg valid_p6;
-  reg [MODE_W-1:0] mode_p5;
-  reg [MODE_W-1:0] mode_p6;
-
-  always @(*) begin
-    for (i = 0; i < 8; i = i + 1) begin
-      ac8[i] = {1'b0, mag_p4[2*i]} + {1'b0, mag_p4[2*i+1]};
-    end
-    for (i = 0; i < 4; i = i + 1) begin
-      ac4[i] = {1'b0, ac8[2*i]} + {1'b0, ac8[2*i+1]};
-    end
-    for (i = 0; i < 2; i = i + 1) begin
-      ac2[i] = {1'b0, ac4_p5[2*i]} + {1'b0, ac4_p5[2*i+1]};
-    end
-    ac_sum = {1'b0, ac2[0]} + {1'b0, ac2[1]};
-  end
+  // the block DC scaled as the second transform takes it, which drops two
+  // sign bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [COL2_W-1:0] dc_full = coef_p4[0] >>> 2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [DC_W-1:0] dc_scaled = dc_full[DC_W-1:0];
 
   always @(posedge clk) begin
     if (valid_p4) begin
-      for (i = 0; i < 4; i = i + 1) begin
-        ac4_p5[i] <= ac4[i];
-      end
-      mode_p5 <= mode_p4;
+      dc_array_q[blk_p4] <= dc_scaled;
     end
-    if (valid_p5) begin
-      ac_p6   <= ac_sum;
-      mode_p6 <= mode_p5;
+    if (valid_p4 & mode_last_p4) begin
+      for (i = 0; i < PIXELS; i = i + 1) begin
+        dc_p5[i] <= (blk_p4 == i[BLK_IDX_W-1:0]) ? dc_scaled : dc_array_q[i];
+      end
+      u_mode_p5 <= mode_p4;
+      u_last_p5 <= last_p4;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stages 5 and 6: second transform over the DC array
+  // Stages 6 and 7: second transform over the DC array
   // ---------------------------------------------------------------------------
   reg signed [U_ROW1_W-1:0] u_row1[0:PIXELS-1];
   reg signed [U_ROW2_W-1:0] u_row2[0:PIXELS-1];
-  reg signed [U_ROW2_W-1:0] u_row2_p5[0:PIXELS-1];
+  reg signed [U_ROW2_W-1:0] u_row2_p6[0:PIXELS-1];
   reg signed [U_COL1_W-1:0] u_col1[0:PIXELS-1];
   reg signed [U_COL2_W-1:0] u_coef[0:PIXELS-1];
-  reg signed [U_COL2_W-1:0] u_coef_p6[0:PIXELS-1];
-  reg u_valid_p5;
+  reg signed [U_COL2_W-1:0] u_coef_p7[0:PIXELS-1];
   reg u_valid_p6;
-  reg [MODE_W-1:0] u_mode_p5;
+  reg u_valid_p7;
   reg [MODE_W-1:0] u_mode_p6;
-  reg u_last_p5;
+  reg [MODE_W-1:0] u_mode_p7;
   reg u_last_p6;
+  reg u_last_p7;
 
   always @(*) begin
     for (i = 0; i < 4; i = i + 1) begin
-      u_row1[4*i]   = dc_p4[4*i] + dc_p4[4*i+1];
-      u_row1[4*i+1] = dc_p4[4*i] - dc_p4[4*i+1];
-      u_row1[4*i+2] = dc_p4[4*i+2] + dc_p4[4*i+3];
-      u_row1[4*i+3] = dc_p4[4*i+2] - dc_p4[4*i+3];
+      u_row1[4*i]   = dc_p5[4*i] + dc_p5[4*i+1];
+      u_row1[4*i+1] = dc_p5[4*i] - dc_p5[4*i+1];
+      u_row1[4*i+2] = dc_p5[4*i+2] + dc_p5[4*i+3];
+      u_row1[4*i+3] = dc_p5[4*i+2] - dc_p5[4*i+3];
       u_row2[4*i]   = u_row1[4*i] + u_row1[4*i+2];
       u_row2[4*i+1] = u_row1[4*i] - u_row1[4*i+2];
       u_row2[4*i+2] = u_row1[4*i+1] - u_row1[4*i+3];
       u_row2[4*i+3] = u_row1[4*i+1] + u_row1[4*i+3];
     end
     for (j = 0; j < 4; j = j + 1) begin
-      u_col1[j]    = u_row2_p5[j] + u_row2_p5[4+j];
-      u_col1[4+j]  = u_row2_p5[j] - u_row2_p5[4+j];
-      u_col1[8+j]  = u_row2_p5[8+j] + u_row2_p5[12+j];
-      u_col1[12+j] = u_row2_p5[8+j] - u_row2_p5[12+j];
+      u_col1[j]    = u_row2_p6[j] + u_row2_p6[4+j];
+      u_col1[4+j]  = u_row2_p6[j] - u_row2_p6[4+j];
+      u_col1[8+j]  = u_row2_p6[8+j] + u_row2_p6[12+j];
+      u_col1[12+j] = u_row2_p6[8+j] - u_row2_p6[12+j];
       u_coef[j]    = u_col1[j] + u_col1[8+j];
       u_coef[4+j]  = u_col1[j] - u_col1[8+j];
       u_coef[8+j]  = u_col1[4+j] - u_col1[12+j];
@@ -317,52 +339,52 @@ module tq_cost_satd (
   end
 
   always @(posedge clk) begin
-    if (u_valid_p4) begin
-      for (i = 0; i < PIXELS; i = i + 1) begin
-        u_row2_p5[i] <= u_row2[i];
-      end
-      u_mode_p5 <= u_mode_p4;
-      u_last_p5 <= u_last_p4;
-    end
     if (u_valid_p5) begin
       for (i = 0; i < PIXELS; i = i + 1) begin
-        u_coef_p6[i] <= u_coef[i];
+        u_row2_p6[i] <= u_row2[i];
       end
       u_mode_p6 <= u_mode_p5;
       u_last_p6 <= u_last_p5;
     end
+    if (u_valid_p6) begin
+      for (i = 0; i < PIXELS; i = i + 1) begin
+        u_coef_p7[i] <= u_coef[i];
+      end
+      u_mode_p7 <= u_mode_p6;
+      u_last_p7 <= u_last_p6;
+    end
   end
 
   // ---------------------------------------------------------------------------
-  // Stages 7 and 8: DC magnitudes and their adder tree
+  // Stages 8 and 9: DC magnitudes and their adder tree
   // ---------------------------------------------------------------------------
   reg [U_MAG_W-1:0] u_mag[0:PIXELS-1];
   /* verilator lint_off UNUSEDSIGNAL */
   reg signed [U_COL2_W-1:0] u_coef_neg;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [U8_W-1:0] u8[0:7];
-  reg [U8_W-1:0] u8_p7[0:7];
+  reg [U8_W-1:0] u8_p8[0:7];
   reg [U4_W-1:0] u4[0:3];
   reg [U2_W-1:0] u2[0:1];
-  reg [U2_W-1:0] u2_p8[0:1];
-  reg u_valid_p7;
+  reg [U2_W-1:0] u2_p9[0:1];
   reg u_valid_p8;
-  reg [MODE_W-1:0] u_mode_p7;
+  reg u_valid_p9;
   reg [MODE_W-1:0] u_mode_p8;
-  reg u_last_p7;
+  reg [MODE_W-1:0] u_mode_p9;
   reg u_last_p8;
+  reg u_last_p9;
 
   always @(*) begin
     // |U| <= 16320 fits 14 bits
     for (i = 0; i < PIXELS; i = i + 1) begin
-      u_coef_neg = -u_coef_p6[i];
-      u_mag[i]   = u_coef_p6[i][U_COL2_W-1] ? u_coef_neg[U_MAG_W-1:0] : u_coef_p6[i][U_MAG_W-1:0];
+      u_coef_neg = -u_coef_p7[i];
+      u_mag[i]   = u_coef_p7[i][U_COL2_W-1] ? u_coef_neg[U_MAG_W-1:0] : u_coef_p7[i][U_MAG_W-1:0];
     end
     for (i = 0; i < 8; i = i + 1) begin
       u8[i] = {1'b0, u_mag[2*i]} + {1'b0, u_mag[2*i+1]};
     end
     for (i = 0; i < 4; i = i + 1) begin
-      u4[i] = {1'b0, u8_p7[2*i]} + {1'b0, u8_p7[2*i+1]};
+      u4[i] = {1'b0, u8_p8[2*i]} + {1'b0, u8_p8[2*i+1]};
     end
     for (i = 0; i < 2; i = i + 1) begin
       u2[i] = {1'b0, u4[2*i]} + {1'b0, u4[2*i+1]};
@@ -370,18 +392,18 @@ module tq_cost_satd (
   end
 
   always @(posedge clk) begin
-    if (u_valid_p6) begin
-      for (i = 0; i < 8; i = i + 1) begin
-        u8_p7[i] <= u8[i];
-      end
-      u_mode_p7 <= u_mode_p6;
-      u_last_p7 <= u_last_p6;
-    end
     if (u_valid_p7) begin
-      u2_p8[0]  <= u2[0];
-      u2_p8[1]  <= u2[1];
+      for (i = 0; i < 8; i = i + 1) begin
+        u8_p8[i] <= u8[i];
+      end
       u_mode_p8 <= u_mode_p7;
       u_last_p8 <= u_last_p7;
+    end
+    if (u_valid_p8) begin
+      u2_p9[0]  <= u2[0];
+      u2_p9[1]  <= u2[1];
+      u_mode_p9 <= u_mode_p8;
+      u_last_p9 <= u_last_p8;
     end
   end
 
@@ -389,7 +411,7 @@ module tq_cost_satd (
   // Per-mode AC sums
   // ---------------------------------------------------------------------------
   reg [SATD_W-1:0] ac_total_q[0:MODES-1];
-  wire [SATD_W-1:0] ac_acc = ac_total_q[mode_p6];
+  wire [SATD_W-1:0] ac_acc = ac_total_q[mode_p7];
   wire [SATD_W-1:0] ac_acc_next;
 
   tq_add_prefix #(
@@ -397,7 +419,7 @@ module tq_cost_satd (
       .LEVELS(SUM_LEVELS)
   ) u_ac_add (
       .a  (ac_acc),
-      .b  ({{(SATD_W - AC_W) {1'b0}}, ac_p6}),
+      .b  ({{(SATD_W - AC_W) {1'b0}}, ac_p7}),
       .sum(ac_acc_next)
   );
 
@@ -410,19 +432,19 @@ module tq_cost_satd (
       for (i = 0; i < MODES; i = i + 1) begin
         ac_total_q[i] <= {SATD_W{1'b0}};
       end
-    end else if (valid_p6) begin
-      ac_total_q[mode_p6] <= ac_acc_next;
+    end else if (valid_p7) begin
+      ac_total_q[mode_p7] <= ac_acc_next;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 9: mode totals
+  // Stage 10: mode totals
   // ---------------------------------------------------------------------------
   // A 3:2 row folds the two DC partial sums into the AC sum, so one adder
   // finishes the total. The AC sum of the mode is complete two cycles earlier.
-  wire [SATD_W-1:0] total_a = ac_total_q[u_mode_p8];
-  wire [SATD_W-1:0] total_b = {{(SATD_W - U2_W) {1'b0}}, u2_p8[0]};
-  wire [SATD_W-1:0] total_c = {{(SATD_W - U2_W) {1'b0}}, u2_p8[1]};
+  wire [SATD_W-1:0] total_a = ac_total_q[u_mode_p9];
+  wire [SATD_W-1:0] total_b = {{(SATD_W - U2_W) {1'b0}}, u2_p9[0]};
+  wire [SATD_W-1:0] total_c = {{(SATD_W - U2_W) {1'b0}}, u2_p9[1]};
   wire [SATD_W-1:0] total_save = total_a ^ total_b ^ total_c;
   // the carry out of the top bit is dropped, because the total fits 20 bits
   /* verilator lint_off UNUSEDSIGNAL */
@@ -440,39 +462,39 @@ module tq_cost_satd (
   );
 
   reg [SATD_W-1:0] value_q[0:MODES-1];
-  reg total_valid_p9;
-  reg [MODE_W-1:0] total_mode_p9;
-  reg total_last_p9;
-  reg [SATD_W-1:0] total_p9;
+  reg total_valid_p10;
+  reg [MODE_W-1:0] total_mode_p10;
+  reg total_last_p10;
+  reg [SATD_W-1:0] total_p10;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      total_valid_p9 <= 1'b0;
-      total_mode_p9  <= {MODE_W{1'b0}};
-      total_last_p9  <= 1'b0;
-      total_p9       <= {SATD_W{1'b0}};
+      total_valid_p10 <= 1'b0;
+      total_mode_p10  <= {MODE_W{1'b0}};
+      total_last_p10  <= 1'b0;
+      total_p10       <= {SATD_W{1'b0}};
       for (i = 0; i < MODES; i = i + 1) begin
         value_q[i] <= {SATD_W{1'b0}};
       end
     end else begin
-      total_valid_p9 <= u_valid_p8 & ~satd_clear;
-      if (u_valid_p8) begin
-        total_mode_p9 <= u_mode_p8;
-        total_last_p9 <= u_last_p8;
-        total_p9      <= total_next;
+      total_valid_p10 <= u_valid_p9 & ~satd_clear;
+      if (u_valid_p9) begin
+        total_mode_p10 <= u_mode_p9;
+        total_last_p10 <= u_last_p9;
+        total_p10      <= total_next;
       end
       if (satd_clear) begin
         for (i = 0; i < MODES; i = i + 1) begin
           value_q[i] <= {SATD_W{1'b0}};
         end
-      end else if (u_valid_p8) begin
-        value_q[u_mode_p8] <= total_next;
+      end else if (u_valid_p9) begin
+        value_q[u_mode_p9] <= total_next;
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 10: least SATD
+  // Stage 11: least SATD
   // ---------------------------------------------------------------------------
   reg best_valid_q;
   reg [MODE_W-1:0] best_mode_q;
@@ -480,8 +502,8 @@ module tq_cost_satd (
   reg done_q;
 
   // Modes may come in any order, so a tie compares the mode numbers too
-  wire total_wins = ~best_valid_q | (total_p9 < best_value_q) |
-      ((total_p9 == best_value_q) & (total_mode_p9 < best_mode_q));
+  wire total_wins = ~best_valid_q | (total_p10 < best_value_q) |
+      ((total_p10 == best_value_q) & (total_mode_p10 < best_mode_q));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -490,15 +512,15 @@ module tq_cost_satd (
       best_value_q <= {SATD_W{1'b0}};
       done_q       <= 1'b0;
     end else begin
-      done_q <= total_valid_p9 & total_last_p9 & ~satd_clear;
+      done_q <= total_valid_p10 & total_last_p10 & ~satd_clear;
       if (satd_clear) begin
         best_valid_q <= 1'b0;
         best_mode_q  <= {MODE_W{1'b0}};
         best_value_q <= {SATD_W{1'b0}};
-      end else if (total_valid_p9 & total_wins) begin
+      end else if (total_valid_p10 & total_wins) begin
         best_valid_q <= 1'b1;
-        best_mode_q  <= total_mode_p9;
-        best_value_q <= total_p9;
+        best_mode_q  <= total_mode_p10;
+        best_value_q <= total_p10;
       end
     end
   end
@@ -515,22 +537,24 @@ module tq_cost_satd (
       valid_p4   <= 1'b0;
       valid_p5   <= 1'b0;
       valid_p6   <= 1'b0;
-      u_valid_p4 <= 1'b0;
+      valid_p7   <= 1'b0;
       u_valid_p5 <= 1'b0;
       u_valid_p6 <= 1'b0;
       u_valid_p7 <= 1'b0;
       u_valid_p8 <= 1'b0;
+      u_valid_p9 <= 1'b0;
     end else begin
       valid_p2   <= valid_p1 & ~satd_clear;
       valid_p3   <= valid_p2 & ~satd_clear;
       valid_p4   <= valid_p3 & ~satd_clear;
       valid_p5   <= valid_p4 & ~satd_clear;
       valid_p6   <= valid_p5 & ~satd_clear;
-      u_valid_p4 <= valid_p3 & mode_last_p3 & ~satd_clear;
-      u_valid_p5 <= u_valid_p4 & ~satd_clear;
+      valid_p7   <= valid_p6 & ~satd_clear;
+      u_valid_p5 <= valid_p4 & mode_last_p4 & ~satd_clear;
       u_valid_p6 <= u_valid_p5 & ~satd_clear;
       u_valid_p7 <= u_valid_p6 & ~satd_clear;
       u_valid_p8 <= u_valid_p7 & ~satd_clear;
+      u_valid_p9 <= u_valid_p8 & ~satd_clear;
     end
   end
 

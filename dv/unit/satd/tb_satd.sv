@@ -451,7 +451,7 @@ module tb_satd;
       send(job, 1'b1, -1);
     end
     // and a clear soon after the last block drops its result too
-    for (int n = 0; n < 9; n++) begin
+    for (int n = 0; n < 10; n++) begin
       if (!job.randomize()) $fatal(1, "randomize failed");
       send(job, 1'b1, -1);
       expected.pop_back();
