@@ -157,6 +157,7 @@ module tb_spp;
   int max_latency = 0;
   int ties_first = 0;
   int only_dc = 0;
+  int max_cost = 0;
   int avail_hits[8];
   int m1_hits[9];
   int m2_hits[9];
@@ -233,12 +234,11 @@ module tb_spp;
     avail_hits[mb.avail]++;
     for (int b = 0; b < 16; b++) begin
       spp_rank e = mb.expected[b];
-      int c[9];
-      spp_ref::costs(mb.block_pixels(b), c);
       m1_hits[e.m1]++;
       if (e.has2) m2_hits[e.m2]++;
       else only_dc++;
       if (e.has2 && e.c1 == e.c2) ties_first++;
+      if (e.c2 > max_cost) max_cost = e.c2;
     end
   endtask
 
@@ -465,13 +465,18 @@ module tb_spp;
         errors++;
       end
     end
+    // 0/255 patterns give a second mode of five or six full-scale terms
+    if (max_cost < 5 * 255) begin
+      $error("largest ranked cost %0d, so the extremes were not reached", max_cost);
+      errors++;
+    end
     if (ties_first == 0 || only_dc == 0) begin
       $error("ties %0d or DC-only blocks %0d never seen", ties_first, only_dc);
       errors++;
     end
-    $display(
-        "spp: %0d MBs, %0d block reads, %0d first-place ties, %0d DC-only blocks, longest done latency %0d",
-        mbs_checked, blocks_checked, ties_first, only_dc, max_latency);
+    $display("spp: %0d MBs, %0d block reads, %0d first-place ties, %0d DC-only blocks",
+             mbs_checked, blocks_checked, ties_first, only_dc);
+    $display("spp: largest MC2 %0d, longest done latency %0d", max_cost, max_latency);
     $display("spp: %0d passed, %0d failed", blocks_checked, errors);
     if (errors != 0) $error("FAIL");
     $finish;
