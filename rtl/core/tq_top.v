@@ -185,6 +185,7 @@ module tq_top (
   wire pre_ev_src_malformed;
   wire [TQ_STREAM_W-1:0] pre_ev_stream;
   wire [1:0] nbr_fetch_done;
+  wire [2:0] nbr_s1_avail;
   wire [3:0] nbr_avail;
   wire [TQ_BLK_W-1:0] nbr_top_y;
   wire [31:0] nbr_topright_y;
@@ -222,6 +223,11 @@ module tq_top (
   wire cost_s2_drop;
   wire [3:0] cost_src_blk;
   wire [3:0] cost_spp_blk;
+  wire [3:0] pre_spp_m1;
+  wire [3:0] pre_spp_m2;
+  wire pre_spp_has2;
+  wire [10:0] pre_spp_c1;
+  wire [10:0] pre_spp_c2;
   wire cost_wb_valid;
   wire [TQ_BLK_W-1:0] cost_wb_bottom_y;
   wire [TQ_BLK_W-1:0] cost_wb_right_y;
@@ -354,7 +360,6 @@ module tq_top (
   // stage-2 slot.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = ^{
-    cost_spp_blk,
     ws_width,
     ws_height,
     ws_qid,
@@ -502,6 +507,7 @@ module tq_top (
       .pre_s1_height       (pre_s1_height),
       .regs_ws_done        (regs_ws_done),
       .nbr_fetch_done      (nbr_fetch_done),
+      .nbr_s1_avail        (nbr_s1_avail),
       .pre_s2_valid        (pre_s2_valid),
       .pre_s2_slot         (pre_s2_slot),
       .pre_s2_slot_ws      (pre_s2_slot_ws),
@@ -521,6 +527,12 @@ module tq_top (
       .inter_cand_idx      (inter_cand_idx),
       .inter_cand_beat     (inter_cand_beat),
       .pre_cand_data       (pre_cand_data),
+      .cost_spp_blk        (cost_spp_blk),
+      .pre_spp_m1          (pre_spp_m1),
+      .pre_spp_m2          (pre_spp_m2),
+      .pre_spp_has2        (pre_spp_has2),
+      .pre_spp_c1          (pre_spp_c1),
+      .pre_spp_c2          (pre_spp_c2),
       .pre_ev_cand_ignored (pre_ev_cand_ignored),
       .pre_ev_cand_missing (pre_ev_cand_missing),
       .pre_ev_cand_framing (pre_ev_cand_framing),
@@ -541,6 +553,7 @@ module tq_top (
       .pre_s1_slice     (pre_s1_slice),
       .pre_s1_width     (pre_s1_width),
       .nbr_fetch_done   (nbr_fetch_done),
+      .nbr_s1_avail     (nbr_s1_avail),
       .pre_s2_slot      (pre_s2_slot_nbr),
       .cost_mb_start    (cost_mb_start),
       .nbr_avail        (nbr_avail),
@@ -670,11 +683,11 @@ module tq_top (
       .nbr_wb_busy       (nbr_wb_busy),
       // pre-analysis does not rank the blocks yet, so the pruned policy cannot run here
       .cost_spp_blk      (cost_spp_blk),
-      .pre_spp_m1        (4'd0),
-      .pre_spp_m2        (4'd0),
-      .pre_spp_has2      (1'b0),
-      .pre_spp_c1        (11'd0),
-      .pre_spp_c2        (11'd0),
+      .pre_spp_m1        (pre_spp_m1),
+      .pre_spp_m2        (pre_spp_m2),
+      .pre_spp_has2      (pre_spp_has2),
+      .pre_spp_c1        (pre_spp_c1),
+      .pre_spp_c2        (pre_spp_c2),
       .cost_wb_valid     (cost_wb_valid),
       .cost_wb_bottom_y  (cost_wb_bottom_y),
       .cost_wb_right_y   (cost_wb_right_y),
