@@ -45,6 +45,11 @@ perf: clips
 ratio: clips
 	bash dv/scripts/cost_ratio.sh $(BUILD)/ratio $(BUILD)/clips $(JOBS)
 
+# the same totals from the model alone, e.g. make ratio-model RATIO_ARGS=+T_CLOSE=4
+.PHONY: ratio-model
+ratio-model: clips
+	bash dv/scripts/cost_ratio_model.sh $(BUILD)/ratio_model $(BUILD)/clips $(JOBS) "$(RATIO_ARGS)"
+
 # -----------------------------------------------------------------------------
 # Elaboration through synthesis
 # -----------------------------------------------------------------------------

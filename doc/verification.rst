@@ -221,3 +221,12 @@ prints the total of the record cost field. ``dv/scripts/cost_ratio.sh``
 sums the totals per policy, prints the mean RD evaluations per MB of each
 and fails unless every run passed, every run printed its total and the
 pruned total is at most 1.03 times the full total.
+
+``make ratio-model`` computes the same totals from the model alone. It
+builds the banks, pictures and four-candidate motion search of the ratio
+test, and the motion search reads the model's own reconstruction. Because
+every record of the ratio test is held to the model bit for bit, both
+targets give the same totals whenever the engine runs pass. The model run
+takes seconds rather than minutes, which makes it the tool for choosing
+thresholds (``RATIO_ARGS`` passes the ``+T_*`` options on top of Table 6 of
+the algorithm chapter). The target of record remains ``make ratio``.
