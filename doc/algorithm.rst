@@ -423,19 +423,23 @@ changes the outcome that the same candidate lists would give without it.
 
 Table 6 gives the thresholds that firmware is recommended to use with the
 pruned policy. The cost-ratio measurement of the verification chapter uses
-them.
+them. They were chosen from a sweep of the model over the ratio clips as the
+setting with the fewest RD evaluations whose total cost stays within 3% of
+the full policy. The neighbor-mode exit is off, because no setting with it
+on came within 3% on those clips, and T_MADH and T_CLOSE are 0, which
+disables their exits.
 
 Table 6. Recommended thresholds.
 
 ============= ========== ======
 Field         Register   Value
 ============= ========== ======
-T_MAD         THR0 15:0  2
-T_MADH        THR0 31:16 2
-T_MADV        THR1 15:0  2
-T_CLOSE       THR1 31:16 8
+T_MAD         THR0 15:0  3
+T_MADH        THR0 31:16 0
+T_MADV        THR1 15:0  3
+T_CLOSE       THR1 31:16 0
 early term    THR2 0     1
-neighbor exit THR2 1     1
+neighbor exit THR2 1     0
 ============= ========== ======
 
 9.7 Invariant

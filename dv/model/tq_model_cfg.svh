@@ -242,7 +242,7 @@ class tq_bank_cfg;
 
   // thresholds recommended for the pruned policy
   function void recommended_thresholds();
-    set_thresholds(2, 2, 2, 8, 1'b1, 1'b1);
+    set_thresholds(3, 0, 3, 0, 1'b1, 1'b0);
   endfunction
 
   // Run options: +POLICY=0|1, +THR=recommended, and +T_MAD, +T_MADH, +T_MADV,

@@ -382,7 +382,7 @@ class tq_pruned_tests extends tq_me_tests;
 
     for (int n = 0; n < pics; n++) begin
       int         this_type = (ptype == 1 && n > 0) ? 1 : 0;
-      tq_bank_cfg cfg = pruned_cfg(1, w / 16, h / 16, 28, this_type, 2, 2, 2, 8, 1'b1, 1'b1);
+      tq_bank_cfg cfg = pruned_cfg(1, w / 16, h / 16, 28, this_type, 3, 0, 3, 0, 1'b1, 1'b0);
       tq_picture  pic = clip.picture(n % clip.frames, 0, env.next_tag(0), cfg);
       int         first;
       int         last;
