@@ -1,6 +1,6 @@
-# =============================================================================
+# ======================================================================
 # Makefile : lint, test and elaboration of Tambaqui-MD
-# =============================================================================
+# ======================================================================
 
 include tools/tools.mk
 
@@ -45,18 +45,16 @@ perf: clips
 ratio: clips
 	bash dv/scripts/cost_ratio.sh $(BUILD)/ratio $(BUILD)/clips $(JOBS)
 
-<<<<<<< HEAD
 # every seed of the switch test, then its bubble figures
 .PHONY: switch
 switch:
 	bash dv/scripts/run_tests.sh $(BUILD)/switch $(BUILD)/clips 2 switch; \
 	status=$$?; grep -h '^switch: ' $(BUILD)/switch/switch_s*.log; exit $$status
-=======
+
 # the same totals from the model alone, e.g. make ratio-model RATIO_ARGS=+T_CLOSE=4
 .PHONY: ratio-model
 ratio-model: clips
 	bash dv/scripts/cost_ratio_model.sh $(BUILD)/ratio_model $(BUILD)/clips $(JOBS) "$(RATIO_ARGS)"
->>>>>>> sweep
 
 # -----------------------------------------------------------------------------
 # Elaboration through synthesis
