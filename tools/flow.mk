@@ -56,8 +56,12 @@ synth-unit:
 # -----------------------------------------------------------------------------
 # Mutants: each row of dv/mutants/mutants.tsv on its own copy of rtl/
 # -----------------------------------------------------------------------------
-MUTANT_UNITS ?= ipred,nbr,tqr
+MUTANT_UNITS ?= all
+MUTANT_JOBS  ?= $(JOBS)
 
+# A row is built with the simulator's compile-only run first, so that a row
+# that does not compile is reported as such and never counted as a kill.
+mutants: export SIM_BUILD_OPT = --lint-only
+mutants: export MUTANT_UNITS := $(MUTANT_UNITS)
 mutants: clips
-	python3 dv/scripts/mutants.py run $(MUT_BUILD) $(BUILD)/clips --units $(MUTANT_UNITS) \
-	  --jobs $(JOBS)
+	python3 dv/scripts/mutants.py run $(MUT_BUILD) $(BUILD)/clips $(MUTANT_JOBS)
