@@ -42,7 +42,7 @@ def sim(filelist, top, *more):
 def test(name, folder, clips):
     """Build and run one test: pass, fail, timeout, error (crash or no result) or no-build."""
     kind, name = name.split(":")
-    runs = [l.split() for l in open(os.path.join(ROOT, "dv/unit/units.list")) if l[0] != "#"]
+    runs = [l.split() for l in open(os.path.join(folder, "dv/unit/units.list")) if l[0] != "#"]
     runs = [r for r in runs if r and r[0] == name] if kind == "unit" else [["dv/tb/tb.f", "tb"]]
     build = sim(runs[0][0], runs[0][1], *os.environ["SIM_BUILD_OPT"].split()) if runs else None
     if not build or sh(build, folder, os.path.join(folder, "build.log")) != 0:
@@ -73,11 +73,11 @@ def prove(row, folder):
         return "waived" if row["id"] in proofs else "survived"
     proof = proofs[row["id"]]
     top, boxes, nomatch = proof["top"], proof["blackbox"].split(","), proof["nomatch"].split()
-    files = [l.strip() for l in open(os.path.join(ROOT, "rtl/tq_top.f")) if l.startswith("rtl/")]
+    files = [l.strip() for l in open(os.path.join(folder, "rtl/tq_top.f")) if l.startswith("rtl/")]
     text = ""
-    for side, base in (("gold", ROOT), ("gate", folder)):
+    for side, base in (("gold", os.path.join(os.path.dirname(folder), "source")), ("gate", folder)):
         text += "[%s]\nread_slang -I %s/rtl/include %s --top %s %s\nprep -top %s\n\n" % (
-            side, ROOT, " ".join(os.path.join(base, f) for f in files), top,
+            side, base, " ".join(os.path.join(base, f) for f in files), top,
             " ".join("--blackboxed-module " + box for box in boxes if box != "-"), top)
     text += "[match %s]\n" % top + "".join("gold-nomatch %s\ngate-nomatch %s\n" % (n, n)
                                           for n in nomatch if n != "-")
@@ -90,8 +90,8 @@ def prove(row, folder):
 def mutate(row, out, clips):
     folder = os.path.join(out, row["id"])
     shutil.rmtree(folder, ignore_errors=True)
-    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(folder, "rtl"))
-    os.symlink(os.path.join(ROOT, "dv"), os.path.join(folder, "dv"))
+    for part in ("rtl", "dv"):
+        shutil.copytree(os.path.join(out, "source", part), os.path.join(folder, part))
     if "file" in row:
         path = os.path.join(folder, row["file"])
         lines = open(path).read().split("\n")
@@ -112,6 +112,11 @@ def run(out, clips, jobs=2):
     units = os.environ.get("MUTANT_UNITS", "all").split(",")
     rows = [row for row in read(TABLE, COLUMNS) if "all" in units or row["unit"] in units]
     out, clips = os.path.realpath(out), os.path.realpath(clips)
+
+    # Rows copy this snapshot, so that edits made during the run do not reach them
+    shutil.rmtree(os.path.join(out, "source"), ignore_errors=True)
+    for part in ("rtl", "dv"):
+        shutil.copytree(os.path.join(ROOT, part), os.path.join(out, "source", part))
     tests = sorted({row["test"] for row in rows})
     with ThreadPoolExecutor(int(jobs)) as pool:
         # Every test must pass on the unchanged RTL before its rows count
