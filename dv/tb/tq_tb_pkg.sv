@@ -25,8 +25,10 @@ package tq_tb_pkg;
   `include "tq_tb_agents.svh"
   `include "tq_tb_sb.svh"
   `include "tq_tb_env.svh"
+  typedef class tq_abort_out_tests;
   `include "tq_tb_tests.svh"
   `include "tq_tb_me.svh"
   `include "tq_tb_tests_ctrl.svh"
+  `include "tq_tb_tests_abort_out.svh"
 
 endpackage

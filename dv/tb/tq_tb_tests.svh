@@ -841,6 +841,7 @@ class tq_tests;
       "commit_last_mb": commit_last_mb();
       "commit_race":    commit_race();
       "abort":          abort_test();
+      "abort_out":      tq_abort_out_tests::launch(env);
       "zero_cand":      zero_cand();
       "regs":           regs();
       "reset_mid":      reset_mid();
