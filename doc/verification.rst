@@ -133,3 +133,184 @@ tables_random       random tables whose rate sums saturate
 perf                cycles per MB, full policy, I and P pictures
 perf_p              cycles per MB with four motion-estimator candidates
 =================== ==========================================================
+
+5 Mutants
+=========
+
+The mutant table (``dv/mutants/mutants.tsv``) holds deliberate test bugs.
+Each row names one RTL line by its file, line number and old text, and gives
+the new text that replaces it. A row is applied only to a copy of ``rtl/``
+under ``build/mut``, never to the design, and is run against the test that the
+row names. A test that fails kills the row, whether by a scoreboard mismatch,
+an assertion or the testbench's cycle watchdog. A row that does not compile,
+or whose run crashes or reaches the wall-clock limit, is not killed.
+
+5.1 Running
+-----------
+
+``make mutants`` runs every row. ``MUTANT_UNITS`` can restrict the run to a
+comma-separated list of units (``all`` by default), and ``MUTANT_JOBS`` sets
+how many rows run at once. The run copies ``rtl/`` and ``dv/`` once, checks
+that each row's test passes on that unchanged copy, and then takes every row
+through these steps in its own copy:
+
+1. The old text must be exactly the code on the named line, without
+   indentation or trailing comment. Otherwise the row's line is gone, and the
+   row fails the run until the table is updated.
+2. The new text replaces that line, and the row's test is compiled without
+   running it. A compile error makes the row no-build.
+3. The test runs. A test named ``top:NAME`` runs every seed of NAME in
+   ``dv/tests/regress.list`` through ``dv/scripts/run_tests.sh``, and
+   ``unit:FILELIST`` every run of that unit testbench in
+   ``dv/unit/units.list``.
+4. A row that survives is looked up in ``dv/mutants/proofs.tsv``. There it is
+   either proved equal to the design by eqy, for the named module with the
+   named black boxes and unmatched signals, or waived for the reason given.
+
+Table 4 gives the results that a row can end with. The run passes when every
+row is killed or equivalent, or waived, with no more than two waived.
+``build/mut/results.tsv`` holds the result of every row.
+
+Table 4. Mutant results.
+
+=============== ===============================================================
+Result          Meaning
+=============== ===============================================================
+killed          the test failed
+survived        the test passed, and no proof or waiver settles the row
+equivalent      the test passed, and eqy proved the copy equal to the design
+waived          the test passed, and the row stands unkilled for its reason
+no-build        the copy did not compile
+line gone       the old text is not on the named line
+timeout         the wall-clock limit ended the run
+error           the run crashed or gave no result
+=============== ===============================================================
+
+5.2 Drawing rows
+----------------
+
+``dv/scripts/mutants.py draw COUNT KIND FILE...`` adds COUNT rows of one kind
+(control or data) on lines of the given files that no row holds yet. shuf
+orders the candidate lines from a fixed byte stream, seeded by the next row
+number and the kind, so that the same table and RTL always give the same
+draw. Each drawn line then takes one fault, chosen by shuf among the
+operators of Table 5 that fit it. A line is control when it sits in a reset
+branch, or when the signal it assigns or the condition it tests is named for
+state, a handshake, a counter, a pointer or an enable. Every other line is
+data. The row's test is first set to the unit testbench that reads the file,
+or to ``top:rand_inter``, and is then changed to the cheapest test that kills
+the row.
+
+Table 5. Fault operators.
+
+================ ==============================================================
+Operator         Fault
+================ ==============================================================
+eq_to_ne         ``==`` becomes ``!=``
+ne_to_eq         ``!=`` becomes ``==``
+land_to_lor      ``&&`` becomes ``||``
+lor_to_land      ``||`` becomes ``&&``
+and_to_or        ``&`` becomes ``|``
+or_to_and        ``|`` becomes ``&``
+add_to_sub       ``+`` becomes ``-``
+sub_to_add       ``-`` becomes ``+``
+lt_to_le         ``<`` becomes ``<=`` inside parentheses
+le_to_lt         ``<=`` becomes ``<`` inside parentheses
+gt_to_ge         ``>`` becomes ``>=`` inside parentheses
+ge_to_gt         ``>=`` becomes ``>`` inside parentheses
+index_shift      a constant bit or element index moves by one
+const_plus_one   a decimal constant grows by one, or shrinks at its maximum
+cond_invert      the condition of an ``if`` is negated
+reset_value      a reset value flips (1-bit) or becomes 1 (wider)
+================ ==============================================================
+
+5.3 Table upkeep
+----------------
+
+A row leaves the table only when it does not build or its line is gone, and
+later draws only add rows. When the RTL of a unit changes, the run reports the
+rows whose old text has left its line. A row whose old text now sits on
+exactly one other line of the same file, with the logic around it unchanged,
+is renumbered. A row whose text is gone leaves the table, and a draw over the
+same unit's files with the same kind replaces it.
+
+The first table was drawn on an earlier RTL. On the current RTL the old text
+of 16 rows had moved within its file, each to one line (for m22, the reset
+branch of two equal assignments, as its reset-value operator requires). These
+rows were renumbered rather than redrawn, because their faults were unchanged
+and a redraw would have dropped five rows that had survived. The text of m03,
+m05, m19 and m21 no longer exists, so these rows left the table, and m31 to
+m34 were drawn in their units (cost, inter and pre) as data rows.
+
+5.4 Output formatter rows
+-------------------------
+
+m13 (marker queue write), m14 (marker hold point) and m15 (drop of an
+unstarted stage-3 MB) had survived ``rand_inter``, which aborts nothing. The
+test ``abort_out`` holds the pixel output until the second MB of a picture
+waits for stage 3, releases it, and completes an ABORT write at one cycle
+each from ten cycles before that MB's record starts to two cycles after. An
+MB of the aborted picture whose earliest packet raises TVALID after the write
+completes must not be sent. A TVALID first seen high one edge after the
+completing edge was raised at that same edge, which the Abort section of the
+interface specification does not order against the completion, so the test
+counts it as started. ``abort_out`` kills m13 and m15.
+
+m14 moves the hold point of the marker queue from eight markers to nine. The
+specification says only that a descriptor waits while abort markers are held
+back, and gives no count, so no test can check the hold point against it,
+and the row is waived. m22 changes the reset value of ``index_q`` in the
+working-set fetch, which every launch clears before it is read. eqy compares
+the next state of matched registers, which differs under reset, so it cannot
+prove this sequential equivalence, and the row is waived as well.
+
+5.5 Last run
+------------
+
+``make mutants MUTANT_JOBS=2`` on the RTL of this table ran all 30 rows in
+10 minutes 6 seconds, on a shared 8-core machine that other runs were also
+loading. It killed 26 rows, proved 2 equivalent (m02 and m23) and left 2
+waived (m14 and m22), with no survivor, no build error and no line gone. The
+15 control rows and 15 data rows are spread over all ten units. Table 6 gives
+every row. The time on the CI machine has not been measured. The first run
+on this RTL, with the tests of the earlier table, left m20 and m33 (stage 1)
+alive under ``tb_pre``. ``abort_lag`` kills m20 and ``malformed`` kills m33,
+and the other tests were then changed to the cheapest one seen to kill each
+row.
+
+Table 6. Mutant results of the last run.
+
+==== ===== ======= ================================ ==========
+Row  Unit  Kind    Test                             Result
+==== ===== ======= ================================ ==========
+m01  cost  control top:abort_out                    killed
+m02  cost  control top:abort_out                    equivalent
+m04  inter control top:abort_lag                    killed
+m06  inter data    top:abort_lag                    killed
+m07  ipred control unit:dv/unit/ipred/tb_ipred.f    killed
+m08  ipred control unit:dv/unit/ipred/tb_ipred.f    killed
+m09  ipred data    unit:dv/unit/ipred/tb_ipred.f    killed
+m10  nbr   control unit:dv/unit/nbr/tb_nbr.f        killed
+m11  nbr   data    unit:dv/unit/nbr/tb_nbr.f        killed
+m12  nbr   data    unit:dv/unit/nbr/tb_nbr.f        killed
+m13  out   control top:abort_out                    killed
+m14  out   control top:abort_out                    waived
+m15  out   data    top:abort_out                    killed
+m16  pool  control top:abort_lag                    killed
+m17  pool  data    top:abort_lag                    killed
+m18  pool  data    top:abort_lag                    killed
+m20  pre   control top:abort_lag                    killed
+m22  regs  control unit:dv/unit/regs/tb_regs.f      waived
+m23  regs  data    unit:dv/unit/regs/tb_regs.f      equivalent
+m24  regs  data    unit:dv/unit/regs/tb_regs.f      killed
+m25  top   control top:abort_out                    killed
+m26  top   control top:abort_out                    killed
+m27  top   control top:abort_out                    killed
+m28  tqr   control unit:dv/unit/tqr/tb_tqr.f        killed
+m29  tqr   data    unit:dv/unit/tqr/tb_tqr.f        killed
+m30  tqr   data    unit:dv/unit/tqr/tb_tqr.f        killed
+m31  cost  data    unit:dv/unit/cost/tb_cost_rate.f killed
+m32  inter data    top:rand_inter                   killed
+m33  pre   data    top:malformed                    killed
+m34  pre   data    unit:dv/unit/pre/tb_pre.f        killed
+==== ===== ======= ================================ ==========
