@@ -156,7 +156,8 @@ through these steps in its own copy:
 
 1. The old text must be exactly the code on the named line, without
    indentation or trailing comment. Otherwise the row's line is gone, and the
-   row fails the run until the table is updated.
+   row fails the run until the table is updated. The result names any other
+   lines of the file that now hold the old text.
 2. The new text replaces that line, and the row's test is compiled without
    running it. A compile error makes the row no-build.
 3. The test runs. A test named ``top:NAME`` runs every seed of NAME in

@@ -97,7 +97,8 @@ def mutate(row, out, clips):
         lines = open(path).read().split("\n")
         number = int(row["line"]) - 1
         if number >= len(lines) or code(lines[number]) != row["old"]:
-            return "line gone"
+            moved = [str(i + 1) for i, text in enumerate(lines) if code(text) == row["old"]]
+            return "line gone" + (" (text on line %s)" % ", ".join(moved) if moved else "")
         lines[number] = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
         lines[number] += row["new"]
         open(path, "w").write("\n".join(lines))
