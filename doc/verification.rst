@@ -269,7 +269,7 @@ prove this sequential equivalence, and the row is waived as well.
 ------------
 
 ``make mutants MUTANT_JOBS=2`` on the RTL of this table ran all 30 rows in
-10 minutes 6 seconds, on a shared 8-core machine that other runs were also
+9 minutes 42 seconds, on a shared 8-core machine that other runs were also
 loading. It killed 26 rows, proved 2 equivalent (m02 and m23) and left 2
 waived (m14 and m22), with no survivor, no build error and no line gone. The
 15 control rows and 15 data rows are spread over all ten units. Table 6 gives
