@@ -31,6 +31,7 @@ Pre-analysis  tq_pre         1     source ingest, source buffer, stage-1
                                    slot ring, abort discards
               tq_pre_cand    1     candidate skid buffer, pairing, candidate
                                    buffers
+              tq_pre_spp     1     SPP costs and ranking
 Neighbors     tq_nbr         1, 2  line stores, left context, corner,
                                    availability
 Intra pred    tq_ipred       2     luma and chroma predictors
@@ -46,6 +47,7 @@ Cost          tq_cost        2     luma sequencer, I16 and I4 decisions, MB
               tq_cost_mb     2     MB decision and record fields
               tq_cost_rate   2     coefficient bits of one block
               tq_cost_ssd    2     SSD of one block
+              tq_cost_satd   2     16x16 SATD of the pruned policy
               tq_cost_token  2     token-bit lookup
 Inter path    tq_inter       2     chroma sequencer on the second tq_tqr,
                                    inter candidates
