@@ -570,7 +570,8 @@ satd_in_src            in    128   source, raster pixels
 satd_done              out   1     pulse: every issued mode is summed
 satd_mode              out   2     least SATD among the issued modes, a
                                    tie to the lower mode
-satd_value             out   4x20  SATD of each mode, zero if not issued
+satd_value             out   4x20  SATD of mode m at [20m +: 20], zero if
+                                   not issued
 ====================== ===== ===== ==========================================
 
 The blocks of one mode arrive on consecutive valid cycles in any order,
