@@ -66,7 +66,7 @@ Table 1. First review.
      - The pruned policy can issue a mode whose samples are unavailable
      - high
      - The availability mask applies to every source of candidate modes; DC stands in for an unavailable most probable mode
-     - ``tq_ipred_chk`` and ``tq_cost_chk`` check every issued mode, the SATD pass included, in every test; unit ``tb_cost_seq`` runs both policies (no top-level pruned test yet)
+     - ``tq_ipred_chk`` and ``tq_cost_chk`` check every issued mode, the SATD pass included, in every test; ``pruned_edges``, ``pruned_slices`` and unit ``tb_cost_seq`` in the pruned policy
    * - 8
      - The median MV predictor treats an available intra neighbor as unavailable
      - medium
@@ -81,7 +81,7 @@ Table 1. First review.
      - The pruned I4 loop has no cycles to form the next block's list
      - medium
      - Candidate list formed at most 2 cycles after the decision
-     - ``tq_cost_chk`` (list within 2 cycles of each commit) and unit ``tb_cost_seq`` (first request of each block at most 3 cycles after the previous commit)
+     - ``tq_cost_chk`` (list within 2 cycles of each commit), unit ``tb_cost_seq`` (first request of each block at most 3 cycles after the previous commit), ``perf_pruned`` (cycles per MB)
    * - 11
      - The table RAM is too small per bank and a wide word needs read-modify-write
      - medium
@@ -121,3 +121,88 @@ Table 2. Second reading.
      - high
      - The record header carries the clipped luma QP, the slice start and the picture type
      - every bit-exact test (the scoreboard compares the whole header)
+
+3 Later changes
+===============
+
+The pruned policy and the switch-bubble definition were reviewed in the same
+way before they were merged, by a reviewer who read only the requirements,
+the specification and the reference paper. Table 3 lists the findings and
+the open questions that changed the specification.
+
+Table 3. Review of the pruned policy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 16
+     - In the pruned policy with early termination an MB can leave stage 2 in about 165 cycles, while the next picture's first MB needs about 208 cycles in stage 1 to fetch its working set, so a switch could take more than 40 bubbles
+     - medium
+     - None in the RTL yet; the case is measured against the limit
+     - ``switch_pruned``, ``switch`` with ``+SWITCH_POLICY``
+   * - 17
+     - The direction order 8, 1, 6, 4, 5, 0, 7, 3 was read as a line, so modes 3 and 8, whose prediction lines are 18 degrees apart, were not adjacent
+     - low
+     - The order is circular
+     - model self-test, unit ``tb_cost_seq``, ``pruned_exits``
+   * - 18
+     - The SATD winner was the least of four values with zero for a mode not issued, so MB (0,0) would pick vertical
+     - low
+     - The winner is the least among the issued modes
+     - unit ``tb_satd``, ``tq_cost_chk`` (every issued I16 mode available)
+   * - 19
+     - The MAD exits can issue M1 where the most probable mode gives the same prediction for fewer mode bits
+     - low
+     - None; the paper's rule is kept, and its cost is inside the measured cost ratio
+     - ``make ratio``
+   * - 20
+     - Open: rounding of the DC before the second Hadamard, and whether neighbor modes inside the current MB count
+     - low
+     - The shift rounds toward minus infinity; decided blocks of the current MB give their modes
+     - model self-test, unit ``tb_cost_seq``, ``tb_satd``
+   * - 21
+     - Open: which cycles count as bubbles under output backpressure, and when a picture is dropped or aborted
+     - low
+     - Bubbles are stage-2 idle cycles with both inputs valid; switches into a dropped or aborted picture are not measured
+     - ``switch``, ``switch_last_mb``
+
+A code review of the RTL and the flow found the cases of Table 4.
+
+Table 4. Code review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 22
+     - The APB slave decoded the raw address, write and strobes into read data, error and the bank write logic in the first access cycle, and the table RAM took its address from the port (-346 ps before repair)
+     - high
+     - The request is registered and decoded in the next cycle, with one more wait state, and every output is driven from a flop
+     - ``make synth``, ``regs``, unit ``tb_regs`` (wait states)
+   * - 23
+     - The source descriptor went from the port through the bank select and the QP add into the descriptor queue (about 35 ps of margin)
+     - medium
+     - Both input streams enter through a two-beat buffer
+     - ``make synth``, every top-level test
+   * - 24
+     - A proof run folder with a log and a stale copy of the RTL was committed
+     - low
+     - Removed; every proof runs under ``build/``
+     - ``make formal``
+   * - 25
+     - The coverage and mutant scripts were far longer than their work
+     - low
+     - Replaced by short scripts on Verilator's own coverage tool and the normal test runner
+     - ``make coverage``, ``make mutants``
+
