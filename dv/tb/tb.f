@@ -14,6 +14,7 @@ dv/sva/tq_inter_chk.sv
 dv/sva/tq_pool_chk.sv
 dv/sva/tq_out_chk.sv
 dv/sva/tq_top_chk.sv
+dv/sva/tq_axis_skid_chk.sv
 dv/sva/tq_abort_chk.sv
 dv/sva/tq_formal_chk.sv
 dv/tb/tb_top.sv
