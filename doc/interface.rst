@@ -68,10 +68,17 @@ m_pix_tlast         out   1      last beat of a pixel packet
 The streams follow AXI4-Stream. A beat transfers when TVALID and TREADY are
 both high. The engine never lowers a TVALID it has raised before the beat
 transfers, and never changes TDATA or TLAST while TVALID is high and TREADY
-low. Both input TREADYs come from flops and never depend on TDATA. The
-candidate input takes up to two beats ahead of its pairing decision. The
-engine takes one source packet and its candidate group at a time, so at
-least one idle cycle separates two source packets.
+low. Each input enters through a two-beat buffer. Both input TREADYs come
+from flops and never depend on TDATA, and a buffer whose beats are taken
+keeps its TREADY high, so a packet can transfer at one beat a cycle. The
+candidate input takes up to four beats ahead of its pairing decision.
+
+The source input takes the first beat of a packet only into an empty buffer
+and only while the engine is ready for a descriptor, and the engine takes
+that descriptor in the next cycle. The transfer of a descriptor at the port
+is therefore its acceptance in the sense of Sections 4, 9 and 10. The engine
+takes one source packet and its candidate group at a time, so at least two
+idle cycles separate two source packets.
 
 3 Reset
 =======
@@ -530,8 +537,8 @@ an MB in flight                              stage
 ``S_CTRL`` write in the cycle of a picture   the picture samples the old
 start                                        ENABLE
 APB access to the table RAM while stage 1    APB goes first; the fetch
-fetches an MB's working set                  waits; PREADY rises within 3
-                                             cycles of the access phase
+fetches an MB's working set                  waits; PREADY rises as for an
+                                             idle engine
 ERR write-one-to-clear in the cycle a flag   the flag stays set
 is set again
 ``PERF_CLEAR`` in the cycle an MB finishes   the counters read zero after
@@ -540,7 +547,7 @@ stage 2                                      the clear; that MB is lost
 Two ABORT writes back to back                handled in order
 ============================================ ================================
 
-Register accesses other than the table RAM complete with one wait state
-(PREADY in the second cycle of the access phase). Table RAM reads and writes
-complete within three wait states. An access whose access phase overlapped a
-reset only has to complete.
+Register accesses other than the table RAM complete with two wait states
+(PREADY in the third cycle of the access phase). Table RAM writes complete
+with two wait states and table RAM reads with three. An access whose access
+phase overlapped a reset only has to complete.

@@ -86,7 +86,7 @@ module tq_regs_chk (
   end
 
   // An access whose setup phase fell into reset only has to complete, so the
-  // one-wait rule covers only transfers set up after reset.
+  // two-wait rule covers only transfers set up after reset.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       setup_seen <= 1'b0;
@@ -106,8 +106,10 @@ module tq_regs_chk (
   assert property (pslverr |-> pready);
   a_ready_one_cycle :
   assert property (pready |=> !pready);
-  a_register_one_wait :
-  assert property (access && !pready && wait_count == 0 && !hit_table && setup_seen |=> pready);
+  a_no_ready_in_first_wait :
+  assert property (access && !pready && wait_count == 0 |=> !pready);
+  a_register_two_waits :
+  assert property (access && !pready && wait_count == 1 && !hit_table && setup_seen |=> pready);
 
   // reset holds pready and irq low, checked without the reset disable
   a_ready_low_in_reset :
@@ -118,13 +120,13 @@ module tq_regs_chk (
   // ---------------------------------------------------------------------------
   // Writes
   // ---------------------------------------------------------------------------
-  // A write reaches a bank only at the completion of an accepted transfer.
+  // A write reaches a bank only in the cycle after an accepted transfer completes.
   a_table_write_accepted :
-  assert property (apb_table_write |-> pready && pwrite && !pslverr);
+  assert property (apb_table_write |-> past_ok && $past(pready && pwrite && !pslverr));
   a_scalar_write_accepted :
-  assert property (write_done && hit_scalar |-> pready && pwrite && !pslverr);
+  assert property (write_done && hit_scalar |-> past_ok && $past(pready && pwrite && !pslverr));
   a_rejected_changes_nothing :
-  assert property (pready && pslverr && pwrite |-> !apb_table_write && !write_done);
+  assert property (pready && pslverr && pwrite |=> !apb_table_write && !write_done);
 
   // ---------------------------------------------------------------------------
   // Descriptor queue

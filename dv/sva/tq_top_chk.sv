@@ -241,11 +241,11 @@ module tq_top_chk (
   ))
   else $error("APB request changed during wait states");
 
-  // slave side: one wait state for registers, at most three for the table RAM
+  // slave side: two wait states for registers, at most three for the table RAM
   a_apb_reg_wait :
   assert property (@(posedge clk) disable iff (!up)
-      psel && penable && !is_table && !access_in_reset |-> pready == (access_cycles == 3'd1))
-  else $error("register access at 0x%05h not completed with exactly one wait state", paddr);
+      psel && penable && !is_table && !access_in_reset |-> pready == (access_cycles == 3'd2))
+  else $error("register access at 0x%05h not completed with exactly two wait states", paddr);
 
   a_apb_table_wait :
   assert property (@(posedge clk) disable iff (!up)

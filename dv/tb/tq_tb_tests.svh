@@ -287,11 +287,11 @@ class tq_tests;
   // ---------------------------------------------------------------------------
   // commit_race: an S_COMMIT or S_CTRL write completing with a picture start
   // ---------------------------------------------------------------------------
-  // A register write completes on the third edge after its setup phase
+  // A register write completes on the fourth edge after its setup phase
   // starts. The (0,0) descriptor is held back and released so that it is
-  // presented from the second edge, which makes both land on the same edge
-  // when the engine takes the descriptor at once. Each attempt shifts the
-  // release by one cycle.
+  // presented from the second edge on the first attempt, and one edge later
+  // on each further attempt, so that one attempt lands both on the same edge
+  // when the engine takes the descriptor at once.
   task race_write(bit [16:0] addr, bit [31:0] data, int shift);
     bit [31:0] unused;
     bit        err;

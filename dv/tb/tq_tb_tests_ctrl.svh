@@ -1054,9 +1054,9 @@ class tq_ctrl_tests extends tq_tests;
         tq_tb_report::check(env.apb.last_waits <= 4, $sformatf(
                             "table write took %0d access cycles", env.apb.last_waits));
 
-        // a register between them answers with one wait state
+        // a register between them answers with two wait states
         env.apb.read(tq_regmap::stream_reg(0, 'h08), value, err);
-        tq_tb_report::check(env.apb.last_waits == 2, $sformatf(
+        tq_tb_report::check(env.apb.last_waits == 3, $sformatf(
                             "S_STATUS read took %0d access cycles", env.apb.last_waits));
       end
     join

@@ -8,7 +8,10 @@ module tq_regs (
     output wire          irq,
     // APB4 slave
     input  wire          psel,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // transfers are framed by PSEL and PREADY alone
     input  wire          penable,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire          pwrite,
     input  wire [  16:0] paddr,
     input  wire [  31:0] pwdata,
@@ -126,30 +129,59 @@ module tq_regs (
   localparam [3:0] STROBES_ALL = 4'hF;
 
   // ---------------------------------------------------------------------------
+  // APB request register
+  // ---------------------------------------------------------------------------
+  // The request is sampled in its setup cycle and again in the first access cycle, and held
+  // until its write has taken effect, so every decode below starts from flops.
+  reg        busy_q;
+  reg        psel_q;
+  reg        write_q;
+  reg [16:0] addr_q;
+  reg [31:0] wdata_q;
+  reg [ 3:0] strb_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      psel_q <= 1'b0;
+    end else begin
+      psel_q <= psel;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!busy_q) begin
+      write_q <= pwrite;
+      addr_q  <= paddr;
+      wdata_q <= pwdata;
+      strb_q  <= pstrb;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Address decode
   // ---------------------------------------------------------------------------
-  wire aligned = (paddr[1:0] == 2'b00);
-  wire in_global = (paddr[16:8] == TQ_REG_ID[16:8]);
-  wire in_stream = (paddr[16:8] == TQ_REG_STREAM0[16:8]);
-  wire in_bank = (paddr[16:10] == TQ_REG_BANK0[16:10]);
-  wire in_table = (paddr[16:15] == TQ_REG_TABLE0[16:15]);
-  wire [2:0] addr_stream = paddr[7:5];
-  wire [4:0] stream_offset = paddr[4:0];
-  wire [3:0] scalar_bank = paddr[9:6];
-  wire [3:0] scalar_index = paddr[5:2];
-  wire [3:0] table_bank = paddr[14:11];
+  wire aligned = (addr_q[1:0] == 2'b00);
+  wire in_global = (addr_q[16:8] == TQ_REG_ID[16:8]);
+  wire in_stream = (addr_q[16:8] == TQ_REG_STREAM0[16:8]);
+  wire in_bank = (addr_q[16:10] == TQ_REG_BANK0[16:10]);
+  wire in_table = (addr_q[16:15] == TQ_REG_TABLE0[16:15]);
+  wire [2:0] addr_stream = addr_q[7:5];
+  wire [4:0] stream_offset = addr_q[4:0];
+  wire [3:0] scalar_bank = addr_q[9:6];
+  wire [3:0] scalar_index = addr_q[5:2];
+  wire [3:0] table_bank = addr_q[14:11];
 
-  wire hit_id = in_global && paddr[7:0] == TQ_REG_ID[7:0];
-  wire hit_version = in_global && paddr[7:0] == TQ_REG_VERSION[7:0];
-  wire hit_status = in_global && paddr[7:0] == TQ_REG_STATUS[7:0];
-  wire hit_err = in_global && paddr[7:0] == TQ_REG_ERR[7:0];
-  wire hit_irq_en = in_global && paddr[7:0] == TQ_REG_IRQ_EN[7:0];
-  wire hit_abort = in_global && paddr[7:0] == TQ_REG_ABORT[7:0];
-  wire hit_perf_mbs = in_global && paddr[7:0] == TQ_REG_PERF_MBS[7:0];
-  wire hit_perf_busy = in_global && paddr[7:0] == TQ_REG_PERF_BUSY[7:0];
-  wire hit_perf_last = in_global && paddr[7:0] == TQ_REG_PERF_LAST[7:0];
-  wire hit_perf_max = in_global && paddr[7:0] == TQ_REG_PERF_MAX[7:0];
-  wire hit_perf_clear = in_global && paddr[7:0] == TQ_REG_PERF_CLEAR[7:0];
+  wire hit_id = in_global && addr_q[7:0] == TQ_REG_ID[7:0];
+  wire hit_version = in_global && addr_q[7:0] == TQ_REG_VERSION[7:0];
+  wire hit_status = in_global && addr_q[7:0] == TQ_REG_STATUS[7:0];
+  wire hit_err = in_global && addr_q[7:0] == TQ_REG_ERR[7:0];
+  wire hit_irq_en = in_global && addr_q[7:0] == TQ_REG_IRQ_EN[7:0];
+  wire hit_abort = in_global && addr_q[7:0] == TQ_REG_ABORT[7:0];
+  wire hit_perf_mbs = in_global && addr_q[7:0] == TQ_REG_PERF_MBS[7:0];
+  wire hit_perf_busy = in_global && addr_q[7:0] == TQ_REG_PERF_BUSY[7:0];
+  wire hit_perf_last = in_global && addr_q[7:0] == TQ_REG_PERF_LAST[7:0];
+  wire hit_perf_max = in_global && addr_q[7:0] == TQ_REG_PERF_MAX[7:0];
+  wire hit_perf_clear = in_global && addr_q[7:0] == TQ_REG_PERF_CLEAR[7:0];
   wire hit_s_ctrl = in_stream && stream_offset == TQ_S_CTRL[4:0];
   wire hit_s_commit = in_stream && stream_offset == TQ_S_COMMIT[4:0];
   wire hit_s_status = in_stream && stream_offset == TQ_S_STATUS[4:0];
@@ -197,13 +229,16 @@ module tq_regs (
   // ---------------------------------------------------------------------------
   // APB transfer
   // ---------------------------------------------------------------------------
-  // Register transfers finish in the second access cycle and table transfers in
-  // the third. Write effects take place at the edge that ends the transfer.
-  wire access = psel && penable;
+  // A transfer is decided in the cycle after it is sampled. Register transfers finish in the
+  // third access cycle and table reads in the fourth. Write effects take place one cycle
+  // after the transfer completes, because the source descriptors reach the register file
+  // one cycle after their port transfer too, and this keeps the order the ports see.
+  reg decide_q;
+  reg table_wait_q;
   reg pready_q;
   reg pslverr_q;
   reg [31:0] prdata_q;
-  reg table_wait_q;
+  reg done_q;
   reg write_ok_q;
   reg bad_address_q;
   reg write_reject_q;
@@ -211,54 +246,62 @@ module tq_regs (
   wire [31:0] bank_read_data;
   wire [31:0] tbl_rdata;
 
-  wire decide = access && !pready_q && !table_wait_q;
-  wire write_bad = !hit_any || hit_read_only || pstrb != STROBES_ALL;
+  wire start = psel_q && !busy_q;
+  wire table_read = !write_q && hit_table && aligned;
+  wire write_bad = !hit_any || hit_read_only || strb_q != STROBES_ALL;
   wire write_reject = !write_bad && (hit_scalar || hit_table) && target_rejected;
-  wire complete = access && pready_q;
-  wire write_done = complete && write_ok_q;
+  wire request_error = write_q ? (write_bad || write_reject) : !hit_any;
+  wire write_done = done_q && write_ok_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      busy_q         <= 1'b0;
+      decide_q       <= 1'b0;
+      table_wait_q   <= 1'b0;
       pready_q       <= 1'b0;
       pslverr_q      <= 1'b0;
       prdata_q       <= 32'd0;
-      table_wait_q   <= 1'b0;
+      done_q         <= 1'b0;
       write_ok_q     <= 1'b0;
       bad_address_q  <= 1'b0;
       write_reject_q <= 1'b0;
-    end else if (pready_q || !access) begin
-      pready_q     <= 1'b0;
-      pslverr_q    <= 1'b0;
-      table_wait_q <= 1'b0;
-      write_ok_q   <= 1'b0;
-    end else if (table_wait_q) begin
-      pready_q <= 1'b1;
-      if (!pwrite) begin
-        prdata_q <= tbl_rdata;
-      end
     end else begin
-      table_wait_q   <= hit_table && aligned;
-      pready_q       <= !(hit_table && aligned);
-      bad_address_q  <= pwrite ? write_bad : !hit_any;
-      write_reject_q <= pwrite && write_reject;
-      write_ok_q     <= pwrite && !write_bad && !write_reject;
-      pslverr_q      <= pwrite ? (write_bad || write_reject) : !hit_any;
-      prdata_q       <= (pwrite || !hit_any) ? 32'd0 : read_data;
+      decide_q     <= start;
+      table_wait_q <= decide_q && table_read;
+      done_q       <= pready_q;
+      pready_q     <= (decide_q && !table_read) || table_wait_q;
+
+      if (start) begin
+        busy_q <= 1'b1;
+      end else if (done_q) begin
+        busy_q <= 1'b0;
+      end
+
+      if (decide_q) begin
+        pslverr_q      <= request_error;
+        prdata_q       <= (write_q || !hit_any) ? 32'd0 : read_data;
+        bad_address_q  <= write_q ? write_bad : !hit_any;
+        write_reject_q <= write_q && write_reject;
+        write_ok_q     <= write_q && !write_bad && !write_reject;
+      end else if (table_wait_q) begin
+        prdata_q <= tbl_rdata;
+      end else if (pready_q) begin
+        pslverr_q <= 1'b0;
+      end
     end
   end
 
   assign pready  = pready_q;
-  assign pslverr = pready_q && pslverr_q;
+  assign pslverr = pslverr_q;
   assign prdata  = prdata_q;
 
-  wire        apb_error_done = complete && pslverr_q;
-  wire        set_bad_address = apb_error_done && bad_address_q;
-  wire        set_write_reject = apb_error_done && write_reject_q;
+  wire        set_bad_address = done_q && bad_address_q;
+  wire        set_write_reject = done_q && write_reject_q;
 
   // ---------------------------------------------------------------------------
   // Table RAM, APB first
   // ---------------------------------------------------------------------------
-  wire        apb_table_read = decide && !pwrite && hit_table && aligned;
+  wire        apb_table_read = decide_q && table_read;
   wire        apb_table_write = write_done && hit_table;
   wire        apb_table = apb_table_read || apb_table_write;
   wire        fetch_req;
@@ -273,8 +316,8 @@ module tq_regs (
       .clk  (clk),
       .en   (apb_table || fetch_req),
       .we   (apb_table_write),
-      .addr (apb_table ? paddr[TQ_TBL_AW+1:2] : fetch_addr),
-      .wdata(pwdata),
+      .addr (apb_table ? addr_q[TQ_TBL_AW+1:2] : fetch_addr),
+      .wdata(wdata_q),
       .rdata(tbl_rdata)
   );
 
@@ -315,7 +358,7 @@ module tq_regs (
       .wr_en            (write_done && hit_scalar),
       .wr_bank          (scalar_bank),
       .wr_index         (scalar_index),
-      .wr_data          (pwdata),
+      .wr_data          (wdata_q),
       .rd_bank          (scalar_bank),
       .rd_index         (scalar_index),
       .rd_data          (bank_read_data),
@@ -446,7 +489,7 @@ module tq_regs (
   // ---------------------------------------------------------------------------
   // Commit, generation and enable
   // ---------------------------------------------------------------------------
-  wire commit_write = write_done && hit_s_commit && pwdata[0];
+  wire commit_write = write_done && hit_s_commit && wdata_q[0];
   wire commit_ignored = commit_write && pending_q[addr_stream];
   wire abort_ignored;
   reg [TQ_STREAMS-1:0] start_vec;
@@ -489,7 +532,7 @@ module tq_regs (
         end
 
         if (write_done && hit_s_ctrl && addr_stream == s[2:0]) begin
-          enable_q[s] <= pwdata[0];
+          enable_q[s] <= wdata_q[0];
         end
       end
     end
@@ -506,8 +549,8 @@ module tq_regs (
       .start_tag         (pre_desc_tag),
       .stream_gens       (stream_gens),
       .abort_write       (write_done && hit_abort),
-      .abort_write_stream(pwdata[ABORT_STREAM_LSB+:TQ_STREAM_W]),
-      .abort_write_tag   (pwdata[ABORT_TAG_LSB+:TQ_TAG_W]),
+      .abort_write_stream(wdata_q[ABORT_STREAM_LSB+:TQ_STREAM_W]),
+      .abort_write_tag   (wdata_q[ABORT_TAG_LSB+:TQ_TAG_W]),
       .pre_abort_valid   (pre_abort_valid),
       .pre_abort_stream  (pre_abort_stream),
       .pre_abort_tag     (pre_abort_tag),
@@ -533,7 +576,10 @@ module tq_regs (
   // ---------------------------------------------------------------------------
   reg  [TQ_ERR_W-1:0] err_q;
   reg  [TQ_ERR_W-1:0] irq_en_q;
+  reg                 irq_q;
   reg  [TQ_ERR_W-1:0] err_set;
+  reg  [TQ_ERR_W-1:0] err_d;
+  reg  [TQ_ERR_W-1:0] irq_en_d;
   wire                mb_dropped = pre_desc_valid && desc_drop;
 
   always @(*) begin
@@ -549,23 +595,33 @@ module tq_regs (
     err_set[TQ_ERR_COMMIT_IGNORED] = commit_ignored;
   end
 
+  always @(*) begin
+    if (write_done && hit_err) begin
+      err_d = (err_q & ~wdata_q[TQ_ERR_W-1:0]) | err_set;
+    end else begin
+      err_d = err_q | err_set;
+    end
+    if (write_done && hit_irq_en) begin
+      irq_en_d = wdata_q[TQ_ERR_W-1:0];
+    end else begin
+      irq_en_d = irq_en_q;
+    end
+  end
+
+  // the interrupt flop sees the next flags, so it rises with them
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_q    <= {TQ_ERR_W{1'b0}};
       irq_en_q <= {TQ_ERR_W{1'b0}};
+      irq_q    <= 1'b0;
     end else begin
-      if (write_done && hit_err) begin
-        err_q <= (err_q & ~pwdata[TQ_ERR_W-1:0]) | err_set;
-      end else begin
-        err_q <= err_q | err_set;
-      end
-      if (write_done && hit_irq_en) begin
-        irq_en_q <= pwdata[TQ_ERR_W-1:0];
-      end
+      err_q    <= err_d;
+      irq_en_q <= irq_en_d;
+      irq_q    <= |(err_d & irq_en_d);
     end
   end
 
-  assign irq = |(err_q & irq_en_q);
+  assign irq = irq_q;
 
   // per-stream flags
   always @(posedge clk or negedge rst_n) begin
@@ -576,7 +632,7 @@ module tq_regs (
     end else begin
       for (s = 0; s < TQ_STREAMS; s = s + 1) begin
         if (write_done && hit_s_err && addr_stream == s[2:0]) begin
-          s_err_q[s] <= s_err_q[s] & ~pwdata[SE_W-1:0];
+          s_err_q[s] <= s_err_q[s] & ~wdata_q[SE_W-1:0];
         end
         if (set_write_reject && target_stream == s[2:0]) begin
           s_err_q[s][SE_WRITE_REJECT] <= 1'b1;

@@ -92,14 +92,58 @@ module tq_top (
       .rst_n_out(rst_sync_n)
   );
 
-  // no port accepts a transfer while the engine is in reset
-  wire pre_src_tready;
-  wire pre_cand_tready;
-  wire regs_pready;
+  // ---------------------------------------------------------------------------
+  // Input buffers
+  // ---------------------------------------------------------------------------
+  // Both input streams pass through a register buffer whose TREADY is a flop held low in
+  // reset, so no port accepts a transfer while the engine is in reset. The source buffer
+  // passes a packet head on in the cycle after its port transfer, as the register file
+  // pipelines its APB requests by one cycle too. The marker backlog therefore holds
+  // descriptors at the port, where it is seen two cycles ahead, and not in tq_pre, which
+  // must take every head the buffer passes on.
+  wire out_mk_hold;
+  wire src_tvalid;
+  wire src_tready;
+  wire [TQ_SRC_W-1:0] src_tdata;
+  wire src_tlast;
+  wire cand_tvalid;
+  wire cand_tready;
+  wire [TQ_CAND_W-1:0] cand_tdata;
+  wire cand_tlast;
 
-  assign s_src_tready  = pre_src_tready && rst_sync_n;
-  assign s_cand_tready = pre_cand_tready && rst_sync_n;
-  assign pready        = regs_pready && rst_sync_n;
+  tq_axis_skid #(
+      .WIDTH    (TQ_SRC_W),
+      .HEAD_GATE(1)
+  ) u_src_skid (
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .s_tvalid    (s_src_tvalid),
+      .s_tready    (s_src_tready),
+      .s_tdata     (s_src_tdata),
+      .s_tlast     (s_src_tlast),
+      .m_tvalid    (src_tvalid),
+      .m_tready    (src_tready),
+      .m_tdata     (src_tdata),
+      .m_tlast     (src_tlast),
+      .m_head_ready(src_tready && !out_mk_hold)
+  );
+
+  tq_axis_skid #(
+      .WIDTH    (TQ_CAND_W),
+      .HEAD_GATE(0)
+  ) u_cand_skid (
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .s_tvalid    (s_cand_tvalid),
+      .s_tready    (s_cand_tready),
+      .s_tdata     (s_cand_tdata),
+      .s_tlast     (s_cand_tlast),
+      .m_tvalid    (cand_tvalid),
+      .m_tready    (cand_tready),
+      .m_tdata     (cand_tdata),
+      .m_tlast     (cand_tlast),
+      .m_head_ready(1'b0)
+  );
 
   // ---------------------------------------------------------------------------
   // Unit interconnect
@@ -334,7 +378,6 @@ module tq_top (
   wire [63:0] pool_wb_right_cb;
   wire [63:0] pool_wb_right_cr;
   wire out_h_ready;
-  wire out_mk_hold;
   wire [BUF_W-1:0] out_rd_lbuf;
   wire [3:0] out_rd_lblk;
   wire [BUF_W-1:0] out_rd_cbuf;
@@ -383,7 +426,7 @@ module tq_top (
       .pstrb               (pstrb),
       .pprot               (pprot),
       .prdata              (prdata),
-      .pready              (regs_pready),
+      .pready              (pready),
       .pslverr             (pslverr),
       .regs_dq_ready       (regs_dq_ready),
       .pre_desc_valid      (pre_desc_valid),
@@ -461,14 +504,14 @@ module tq_top (
   tq_pre u_pre (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
-      .s_src_tvalid        (s_src_tvalid),
-      .s_src_tready        (pre_src_tready),
-      .s_src_tdata         (s_src_tdata),
-      .s_src_tlast         (s_src_tlast),
-      .s_cand_tvalid       (s_cand_tvalid),
-      .s_cand_tready       (pre_cand_tready),
-      .s_cand_tdata        (s_cand_tdata),
-      .s_cand_tlast        (s_cand_tlast),
+      .s_src_tvalid        (src_tvalid),
+      .s_src_tready        (src_tready),
+      .s_src_tdata         (src_tdata),
+      .s_src_tlast         (src_tlast),
+      .s_cand_tvalid       (cand_tvalid),
+      .s_cand_tready       (cand_tready),
+      .s_cand_tdata        (cand_tdata),
+      .s_cand_tlast        (cand_tlast),
       .regs_dq_ready       (regs_dq_ready),
       .pre_desc_valid      (pre_desc_valid),
       .pre_desc_stream     (pre_desc_stream),
@@ -494,7 +537,7 @@ module tq_top (
       .pre_abort_stream    (pre_abort_stream),
       .pre_abort_tag       (pre_abort_tag),
       .regs_abort_ack      (regs_abort_ack),
-      .out_mk_hold         (out_mk_hold),
+      .out_mk_hold         (1'b0),
       .pre_s1_start        (pre_s1_start),
       .pre_s1_slot         (pre_s1_slot),
       .pre_s1_qid          (pre_s1_qid),

@@ -3,6 +3,6 @@
 // =============================================================================
 `verilator_config
 
-// The synchronized reset also gates the port readies, because no port may
-// accept a transfer while the engine is in reset.
+// The last synchronizer flop is the engine's asynchronous reset and sits in a
+// clocked shift chain, which the lint reports as mixed use.
 lint_off -rule SYNCASYNCNET -file "*tq_rst_sync.v"

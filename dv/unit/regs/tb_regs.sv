@@ -182,11 +182,17 @@ module tb_regs;
   // ---------------------------------------------------------------------------
   // APB driver
   // ---------------------------------------------------------------------------
-  // A hook drives a one-cycle event in the cycle the transfer completes.
+  // Register accesses complete with two wait states and table RAM accesses within three. The
+  // register file sees a port event one cycle after the ports do, so a write takes effect in
+  // the cycle after its transfer completes, and a descriptor accepted at the port in the
+  // completion cycle reaches the register file in that same later cycle. A hook drives its
+  // one-cycle event there.
   localparam int HOOK_NONE = 0;
   localparam int HOOK_DESC = 1;
   localparam int HOOK_EVENT = 2;
   localparam int HOOK_PERF = 3;
+  localparam int REG_WAITS = 2;
+  localparam int TABLE_WAITS = 3;
 
   logic [2:0] hook_stream;
   logic [3:0] hook_tag;
@@ -247,6 +253,9 @@ module tb_regs;
     end
     rdata = prdata;
     err   = pslverr;
+    @(negedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
     case (hook)
       HOOK_DESC: drive_desc(hook_stream, hook_tag, hook_mbx, hook_mby, 1'b0, hook_qpd);
       HOOK_EVENT: begin
@@ -259,22 +268,22 @@ module tb_regs;
       end
       default:   ;
     endcase
-    @(negedge clk);
-    psel                <= 1'b0;
-    penable             <= 1'b0;
-    pre_desc_valid      <= 1'b0;
-    pre_ev_cand_missing <= 1'b0;
-    cost_perf_done      <= 1'b0;
-    if (hook == HOOK_DESC) take_rsp();
+    if (hook != HOOK_NONE) begin
+      @(negedge clk);
+      pre_desc_valid      <= 1'b0;
+      pre_ev_cand_missing <= 1'b0;
+      cost_perf_done      <= 1'b0;
+      if (hook == HOOK_DESC) take_rsp();
+    end
     last_wait = waits;
     checks++;
     if (table_access) begin
-      if (waits > 3) begin
+      if (waits > TABLE_WAITS) begin
         errors++;
         $error("table access 0x%0h took %0d wait states", addr, waits);
       end
       if (waits > max_table_wait) max_table_wait = waits;
-    end else if (waits != 1) begin
+    end else if (waits != REG_WAITS) begin
       errors++;
       $error("register access 0x%0h took %0d wait states", addr, waits);
     end
@@ -1061,14 +1070,18 @@ module tb_regs;
       ev++;
     end
     for (int s = 0; s < 8; s++) rd_check(s_reg(s, 'hC), 32'h0, '1, "no per-stream flag");
+    // the interrupt follows a write in the cycle its effect lands
     wr(A_IRQ_EN, 32'h004);
+    @(negedge clk);
     check(irq, "interrupt on CAND_FRAMING");
     wr(A_ERR, 32'h004);
     rd_check(A_ERR, 32'h00B);
     check(!irq, "interrupt cleared");
     wr(A_IRQ_EN, 32'h1FF);
+    @(negedge clk);
     check(irq, "interrupt on the others");
     clear_err();
+    @(negedge clk);
     check(!irq, "no flag left");
     wr(A_IRQ_EN, 32'h0);
     // counters
