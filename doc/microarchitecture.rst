@@ -53,6 +53,7 @@ Inter path    tq_inter       2     chroma sequencer on the second tq_tqr,
 Pool          tq_pool        2, 3  level and reconstruction buffers
 Output        tq_out         3     record and pixel packets
 Top           tq_top         all   ports, reset synchronizer, wiring
+              tq_axis_skid   1     two-beat buffer of each input stream
 Wrappers      tq_ram_sp      -     one-port RAM wrapper
               tq_rst_sync    -     reset synchronizer
 ============= ============== ===== =========================================
@@ -508,9 +509,22 @@ then frees both buffers and retires the queue entry.
 4.8 Reset and performance
 -------------------------
 
-tq_top gates ``s_src_tready``, ``s_cand_tready`` and ``pready`` with the
+``s_src_tready``, ``s_cand_tready`` and ``pready`` are flops cleared by the
 synchronized reset, so no port accepts a transfer while the engine is in
-reset. tq_cost pulses ``cost_perf_done`` when an MB's decision is complete,
+reset.
+
+Each input stream enters through a ``tq_axis_skid`` buffer, so the port
+inputs reach flops directly or through their enables, and the source TLAST
+also clears the buffer's ready flop. tq_regs samples the APB request
+in its setup or first access cycle and decides it in the next cycle. It then
+lets a write take effect in the cycle after the transfer completes, because
+a descriptor reaches tq_regs one cycle after its port transfer. The source
+buffer admits a packet head only when it is empty and tq_pre shows ready,
+with no abort-marker backlog, and tq_pre takes every head it is given. The
+backlog therefore holds descriptors at the port, and tq_top ties the
+``out_mk_hold`` input of tq_pre low.
+
+tq_cost pulses ``cost_perf_done`` when an MB's decision is complete,
 with ``cost_perf_cycles`` (16 bits, saturating) counting from
 ``cost_mb_start`` to that cycle. tq_regs accumulates the PERF registers from
 them.
