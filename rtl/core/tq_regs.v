@@ -232,7 +232,8 @@ module tq_regs (
   // A transfer is decided in the cycle after it is sampled. Register transfers finish in the
   // third access cycle and table reads in the fourth. Write effects take place one cycle
   // after the transfer completes, because the source descriptors reach the register file
-  // one cycle after their port transfer too, and this keeps the order the ports see.
+  // one cycle after their port transfer too, and this keeps the order the ports see. The
+  // decision also registers the write target, so the effects start from one-hot flops.
   reg decide_q;
   reg table_wait_q;
   reg pready_q;
@@ -242,6 +243,15 @@ module tq_regs (
   reg write_ok_q;
   reg bad_address_q;
   reg write_reject_q;
+  reg wr_table_q;
+  reg wr_scalar_q;
+  reg wr_commit_q;
+  reg wr_ctrl_q;
+  reg wr_abort_q;
+  reg wr_err_q;
+  reg wr_irq_en_q;
+  reg wr_s_err_q;
+  reg wr_perf_clear_q;
   reg [31:0] read_data;
   wire [31:0] bank_read_data;
   wire [31:0] tbl_rdata;
@@ -255,16 +265,25 @@ module tq_regs (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q         <= 1'b0;
-      decide_q       <= 1'b0;
-      table_wait_q   <= 1'b0;
-      pready_q       <= 1'b0;
-      pslverr_q      <= 1'b0;
-      prdata_q       <= 32'd0;
-      done_q         <= 1'b0;
-      write_ok_q     <= 1'b0;
-      bad_address_q  <= 1'b0;
-      write_reject_q <= 1'b0;
+      busy_q          <= 1'b0;
+      decide_q        <= 1'b0;
+      table_wait_q    <= 1'b0;
+      pready_q        <= 1'b0;
+      pslverr_q       <= 1'b0;
+      prdata_q        <= 32'd0;
+      done_q          <= 1'b0;
+      write_ok_q      <= 1'b0;
+      bad_address_q   <= 1'b0;
+      write_reject_q  <= 1'b0;
+      wr_table_q      <= 1'b0;
+      wr_scalar_q     <= 1'b0;
+      wr_commit_q     <= 1'b0;
+      wr_ctrl_q       <= 1'b0;
+      wr_abort_q      <= 1'b0;
+      wr_err_q        <= 1'b0;
+      wr_irq_en_q     <= 1'b0;
+      wr_s_err_q      <= 1'b0;
+      wr_perf_clear_q <= 1'b0;
     end else begin
       decide_q     <= start;
       table_wait_q <= decide_q && table_read;
@@ -278,11 +297,20 @@ module tq_regs (
       end
 
       if (decide_q) begin
-        pslverr_q      <= request_error;
-        prdata_q       <= (write_q || !hit_any) ? 32'd0 : read_data;
-        bad_address_q  <= write_q ? write_bad : !hit_any;
-        write_reject_q <= write_q && write_reject;
-        write_ok_q     <= write_q && !write_bad && !write_reject;
+        pslverr_q       <= request_error;
+        prdata_q        <= (write_q || !hit_any) ? 32'd0 : read_data;
+        bad_address_q   <= write_q ? write_bad : !hit_any;
+        write_reject_q  <= write_q && write_reject;
+        write_ok_q      <= write_q && !write_bad && !write_reject;
+        wr_table_q      <= hit_table;
+        wr_scalar_q     <= hit_scalar;
+        wr_commit_q     <= hit_s_commit;
+        wr_ctrl_q       <= hit_s_ctrl;
+        wr_abort_q      <= hit_abort;
+        wr_err_q        <= hit_err;
+        wr_irq_en_q     <= hit_irq_en;
+        wr_s_err_q      <= hit_s_err;
+        wr_perf_clear_q <= hit_perf_clear;
       end else if (table_wait_q) begin
         prdata_q <= tbl_rdata;
       end else if (pready_q) begin
@@ -302,7 +330,7 @@ module tq_regs (
   // Table RAM, APB first
   // ---------------------------------------------------------------------------
   wire        apb_table_read = decide_q && table_read;
-  wire        apb_table_write = write_done && hit_table;
+  wire        apb_table_write = write_done && wr_table_q;
   wire        apb_table = apb_table_read || apb_table_write;
   wire        fetch_req;
   wire [12:0] fetch_addr;
@@ -355,7 +383,7 @@ module tq_regs (
   tq_regs_bank u_bank (
       .clk              (clk),
       .rst_n            (rst_n),
-      .wr_en            (write_done && hit_scalar),
+      .wr_en            (write_done && wr_scalar_q),
       .wr_bank          (scalar_bank),
       .wr_index         (scalar_index),
       .wr_data          (wdata_q),
@@ -489,7 +517,7 @@ module tq_regs (
   // ---------------------------------------------------------------------------
   // Commit, generation and enable
   // ---------------------------------------------------------------------------
-  wire commit_write = write_done && hit_s_commit && wdata_q[0];
+  wire commit_write = write_done && wr_commit_q && wdata_q[0];
   wire commit_ignored = commit_write && pending_q[addr_stream];
   wire abort_ignored;
   reg [TQ_STREAMS-1:0] start_vec;
@@ -531,7 +559,7 @@ module tq_regs (
           pending_q[s] <= 1'b1;
         end
 
-        if (write_done && hit_s_ctrl && addr_stream == s[2:0]) begin
+        if (write_done && wr_ctrl_q && addr_stream == s[2:0]) begin
           enable_q[s] <= wdata_q[0];
         end
       end
@@ -548,7 +576,7 @@ module tq_regs (
       .start_drop        (desc_drop),
       .start_tag         (pre_desc_tag),
       .stream_gens       (stream_gens),
-      .abort_write       (write_done && hit_abort),
+      .abort_write       (write_done && wr_abort_q),
       .abort_write_stream(wdata_q[ABORT_STREAM_LSB+:TQ_STREAM_W]),
       .abort_write_tag   (wdata_q[ABORT_TAG_LSB+:TQ_TAG_W]),
       .pre_abort_valid   (pre_abort_valid),
@@ -596,12 +624,12 @@ module tq_regs (
   end
 
   always @(*) begin
-    if (write_done && hit_err) begin
+    if (write_done && wr_err_q) begin
       err_d = (err_q & ~wdata_q[TQ_ERR_W-1:0]) | err_set;
     end else begin
       err_d = err_q | err_set;
     end
-    if (write_done && hit_irq_en) begin
+    if (write_done && wr_irq_en_q) begin
       irq_en_d = wdata_q[TQ_ERR_W-1:0];
     end else begin
       irq_en_d = irq_en_q;
@@ -631,7 +659,7 @@ module tq_regs (
       end
     end else begin
       for (s = 0; s < TQ_STREAMS; s = s + 1) begin
-        if (write_done && hit_s_err && addr_stream == s[2:0]) begin
+        if (write_done && wr_s_err_q && addr_stream == s[2:0]) begin
           s_err_q[s] <= s_err_q[s] & ~wdata_q[SE_W-1:0];
         end
         if (set_write_reject && target_stream == s[2:0]) begin
@@ -663,7 +691,7 @@ module tq_regs (
       perf_busy_q <= 32'd0;
       perf_last_q <= 16'd0;
       perf_max_q  <= 16'd0;
-    end else if (write_done && hit_perf_clear) begin
+    end else if (write_done && wr_perf_clear_q) begin
       perf_mbs_q  <= 32'd0;
       perf_busy_q <= 32'd0;
       perf_last_q <= 16'd0;
