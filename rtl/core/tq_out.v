@@ -424,40 +424,49 @@ module tq_out (
   // ---------------------------------------------------------------------------
   // Record skid buffer
   // ---------------------------------------------------------------------------
-  // Two entries, written on registered state only, so m_rec_tready drives just the
-  // read pointer, the count and the output select.
-  reg  [TQ_REC_W-1:0] rec_skid_data                          [0:SKID_DEPTH-1];
-  reg                 rec_skid_last                          [0:SKID_DEPTH-1];
-  reg                 rec_skid_wr;
-  reg                 rec_skid_rd;
-  wire                rec_pop = m_rec_tvalid && m_rec_tready;
+  // The port flops hold the oldest beat and the spare entry the next one, so every record
+  // output comes straight from a flop, and m_rec_tready drives only the count, the load
+  // enables and the clear of TLAST.
+  reg rec_out_valid;
+  reg [TQ_REC_W-1:0] rec_out_data;
+  reg rec_out_last;
+  reg [TQ_REC_W-1:0] rec_spare_data;
+  reg rec_spare_last;
+  wire rec_pop = rec_out_valid && m_rec_tready;
+  wire rec_spare_full = (rec_skid_count == SKID_DEPTH);
+  wire rec_load = rec_spare_full ? rec_pop : (rec_push && (rec_pop || !rec_out_valid));
+  wire rec_spare_load = rec_push && rec_out_valid && !rec_pop;
+  wire [SKID_COUNT_W-1:0] rec_count_next = rec_skid_count + {1'b0, rec_push} - {1'b0, rec_pop};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rec_skid_wr    <= 1'b0;
-      rec_skid_rd    <= 1'b0;
       rec_skid_count <= {SKID_COUNT_W{1'b0}};
+      rec_out_valid  <= 1'b0;
+      rec_out_last   <= 1'b0;
     end else begin
-      if (rec_push) rec_skid_wr <= !rec_skid_wr;
-      if (rec_pop) rec_skid_rd <= !rec_skid_rd;
-      if (rec_push && !rec_pop) begin
-        rec_skid_count <= rec_skid_count + 1'b1;
-      end else if (rec_pop && !rec_push) begin
-        rec_skid_count <= rec_skid_count - 1'b1;
+      rec_skid_count <= rec_count_next;
+      rec_out_valid  <= (rec_count_next != {SKID_COUNT_W{1'b0}});
+      if (rec_load) begin
+        rec_out_last <= rec_spare_full ? rec_spare_last : rec_last_p1;
+      end else if (rec_pop) begin
+        rec_out_last <= 1'b0;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (rec_push) begin
-      rec_skid_data[rec_skid_wr] <= rec_data;
-      rec_skid_last[rec_skid_wr] <= rec_last_p1;
+    if (rec_load) begin
+      rec_out_data <= rec_spare_full ? rec_spare_data : rec_data;
+    end
+    if (rec_spare_load) begin
+      rec_spare_data <= rec_data;
+      rec_spare_last <= rec_last_p1;
     end
   end
 
-  assign m_rec_tvalid = (rec_skid_count != {SKID_COUNT_W{1'b0}});
-  assign m_rec_tdata  = rec_skid_data[rec_skid_rd];
-  assign m_rec_tlast  = m_rec_tvalid && rec_skid_last[rec_skid_rd];
+  assign m_rec_tvalid = rec_out_valid;
+  assign m_rec_tdata  = rec_out_data;
+  assign m_rec_tlast  = rec_out_last;
 
   // ---------------------------------------------------------------------------
   // Pixel beats
@@ -489,37 +498,46 @@ module tq_out (
   // ---------------------------------------------------------------------------
   // Pixel skid buffer
   // ---------------------------------------------------------------------------
-  reg  [TQ_PIX_W-1:0] pix_skid_data                          [0:SKID_DEPTH-1];
-  reg                 pix_skid_last                          [0:SKID_DEPTH-1];
-  reg                 pix_skid_wr;
-  reg                 pix_skid_rd;
-  wire                pix_pop = m_pix_tvalid && m_pix_tready;
+  reg pix_out_valid;
+  reg [TQ_PIX_W-1:0] pix_out_data;
+  reg pix_out_last;
+  reg [TQ_PIX_W-1:0] pix_spare_data;
+  reg pix_spare_last;
+  wire pix_last = (pix_beat == pix_last_beat);
+  wire pix_pop = pix_out_valid && m_pix_tready;
+  wire pix_spare_full = (pix_skid_count == SKID_DEPTH);
+  wire pix_load = pix_spare_full ? pix_pop : (pix_push && (pix_pop || !pix_out_valid));
+  wire pix_spare_load = pix_push && pix_out_valid && !pix_pop;
+  wire [SKID_COUNT_W-1:0] pix_count_next = pix_skid_count + {1'b0, pix_push} - {1'b0, pix_pop};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pix_skid_wr    <= 1'b0;
-      pix_skid_rd    <= 1'b0;
       pix_skid_count <= {SKID_COUNT_W{1'b0}};
+      pix_out_valid  <= 1'b0;
+      pix_out_last   <= 1'b0;
     end else begin
-      if (pix_push) pix_skid_wr <= !pix_skid_wr;
-      if (pix_pop) pix_skid_rd <= !pix_skid_rd;
-      if (pix_push && !pix_pop) begin
-        pix_skid_count <= pix_skid_count + 1'b1;
-      end else if (pix_pop && !pix_push) begin
-        pix_skid_count <= pix_skid_count - 1'b1;
+      pix_skid_count <= pix_count_next;
+      pix_out_valid  <= (pix_count_next != {SKID_COUNT_W{1'b0}});
+      if (pix_load) begin
+        pix_out_last <= pix_spare_full ? pix_spare_last : pix_last;
+      end else if (pix_pop) begin
+        pix_out_last <= 1'b0;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (pix_push) begin
-      pix_skid_data[pix_skid_wr] <= pix_data;
-      pix_skid_last[pix_skid_wr] <= (pix_beat == pix_last_beat);
+    if (pix_load) begin
+      pix_out_data <= pix_spare_full ? pix_spare_data : pix_data;
+    end
+    if (pix_spare_load) begin
+      pix_spare_data <= pix_data;
+      pix_spare_last <= pix_last;
     end
   end
 
-  assign m_pix_tvalid = (pix_skid_count != {SKID_COUNT_W{1'b0}});
-  assign m_pix_tdata  = pix_skid_data[pix_skid_rd];
-  assign m_pix_tlast  = m_pix_tvalid && pix_skid_last[pix_skid_rd];
+  assign m_pix_tvalid = pix_out_valid;
+  assign m_pix_tdata  = pix_out_data;
+  assign m_pix_tlast  = pix_out_last;
 
 endmodule
