@@ -75,8 +75,14 @@ module tq_axis_skid_chk #(
   assert property (rst_n && m_tready |=> s_tready || (HEAD_GATE != 0 && head_q))
   else $error("port not ready after a ready ingest cycle");
 
+  // A flop that powers up with a random value while the reset is already low takes its
+  // reset only at the first edge, so the check skips that edge.
+  bit started = 1'b0;
+
+  always @(posedge clk) started <= 1'b1;
+
   a_ready_low_in_reset :
-  assert property (disable iff (1'b0) !rst_n |-> !s_tready)
+  assert property (disable iff (1'b0) !rst_n && started |-> !s_tready)
   else $error("port ready in reset");
 
   // With the head gate, a packet head leaves in the cycle after it was taken.
