@@ -26,8 +26,8 @@ module tq_out_env (
     input logic         m_pix_tready
 );
 
-  // Markers pending at once in this proof, a small size of the marker queue
-  localparam int MARKERS_PENDING = 3;
+  // The register file never lets the marker queue overflow
+  localparam int MARKER_DEPTH = 32;
 
   logic started = 1'b0;
 
@@ -87,8 +87,8 @@ module tq_out_env (
       .m_pix_tlast      ()
   );
 
-  // Accepted aborts are single-cycle pulses, the marker queue stays short in this proof, and
-  // the instance ID is strapped
+  // Accepted aborts are single-cycle pulses that find room in the marker queue, and the
+  // instance ID is strapped
   logic       abort_before;
   logic [2:0] id_before;
 
@@ -103,16 +103,9 @@ module tq_out_env (
     if (started) assume (instance_id == id_before);
     if (rst_n) begin
       assume (!(regs_abort_valid && abort_before));
-      assume (!regs_abort_valid || u_out.mk_count < MARKERS_PENDING);
+      assume (!regs_abort_valid || u_out.mk_count < MARKER_DEPTH);
     end
   end
-
-`ifdef TQ_FORMAL_FAIR
-  // TREADY never low for more than two cycles in a row
-  always @* begin
-    assume (!u_out.u_tq_out_formal_chk.unfair_now);
-  end
-`endif
 
   // reachability
   always @(posedge clk) begin

@@ -16,20 +16,12 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -I. tq_regs.v tq_regs_bank.v tq_regs_dq.v tq_regs_ws.v tq_regs_pic.v tq_pre.v tq_pre_cand.v tq_pool.v tq_out.v tq_ram_sp.v tq_formal_chk.sv tq_regs_dq_env.sv --top tq_regs_dq_env
+read_slang -f formal.f tq_formal_chk.sv tq_regs_dq_env.sv --top tq_regs_dq_env
 prep -top tq_regs_dq_env
 
 [files]
-../../rtl/include/tq_defs.vh
-../../rtl/core/tq_regs.v
-../../rtl/core/tq_regs_bank.v
-../../rtl/core/tq_regs_dq.v
-../../rtl/core/tq_regs_ws.v
-../../rtl/core/tq_pre.v
-../../rtl/core/tq_pre_cand.v
-../../rtl/core/tq_regs_pic.v
-../../rtl/core/tq_pool.v
-../../rtl/core/tq_out.v
+rtl ../../rtl
+formal.f ${TQ_FORMAL_FLIST}
 ../sva/tq_formal_chk.sv
 tq_ram_sp.v
 tq_regs_dq_env.sv

@@ -45,9 +45,9 @@ module tq_regs_env (
 
   logic       pready;
   logic       regs_dq_ready;
-  logic [3:0] dq_valid;
-
-  assign dq_valid = u_regs.dq_valid;
+  logic       rsp_valid;
+  logic       rsp_drop;
+  logic [1:0] rsp_qid;
 
   tq_regs u_regs (
       .clk                 (clk),
@@ -71,9 +71,9 @@ module tq_regs_env (
       .pre_desc_mby        (pre_desc_mby),
       .pre_desc_slice      (pre_desc_slice),
       .pre_desc_qpd        (pre_desc_qpd),
-      .regs_rsp_valid      (),
-      .regs_rsp_drop       (),
-      .regs_rsp_qid        (),
+      .regs_rsp_valid      (rsp_valid),
+      .regs_rsp_drop       (rsp_drop),
+      .regs_rsp_qid        (rsp_qid),
       .regs_rsp_width      (),
       .regs_rsp_height     (),
       .regs_rsp_ptype      (),
@@ -161,6 +161,25 @@ module tq_regs_env (
     prev_paddr  <= paddr;
     prev_pwdata <= pwdata;
     prev_pstrb  <= pstrb;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Queue entries known to the requesters
+  // ---------------------------------------------------------------------------
+  // An entry is known from the answer that carries its index until it is
+  // dropped or retired.
+  logic [3:0] known_q;
+  logic [3:0] dq_valid;
+
+  assign dq_valid = known_q | (rsp_valid && !rsp_drop ? 4'd1 << rsp_qid : 4'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      known_q <= 4'd0;
+    end else begin
+      known_q <= dq_valid & ~(pre_dq_drop ? 4'd1 << pre_dq_qid : 4'd0) &
+          ~(out_dq_retire ? 4'd1 << out_dq_qid : 4'd0);
+    end
   end
 
   logic in_transfer;

@@ -484,7 +484,37 @@ module tq_out_formal_chk (
     input logic         m_pix_tvalid,
     input logic         m_pix_tready,
     input logic [127:0] m_pix_tdata,
-    input logic         m_pix_tlast
+    input logic         m_pix_tlast,
+    // internal state for the invariants
+    input logic         busy,
+    input logic         mk_item,
+    input logic [  4:0] mk_wr,
+    input logic [  4:0] mk_rd,
+    input logic [  5:0] mk_count,
+    input logic [ 14:0] mk_fifo       [0:31],
+    input logic [127:0] hdr,
+    input logic [  1:0] qid,
+    input logic [  2:0] lbuf,
+    input logic [  2:0] cbuf,
+    input logic         rec_act,
+    input logic         rec_sent,
+    input logic [  5:0] rec_beat,
+    input logic         rec_valid_p1,
+    input logic [  5:0] rec_beat_p1,
+    input logic         rec_last_p1,
+    input logic [  1:0] rec_skid_count,
+    input logic         rec_skid_wr,
+    input logic         rec_skid_rd,
+    input logic [127:0] rec_skid_data [ 0:1],
+    input logic         rec_skid_last [ 0:1],
+    input logic         pix_act,
+    input logic         pix_sent,
+    input logic [  5:0] pix_beat,
+    input logic [  1:0] pix_skid_count,
+    input logic         pix_skid_wr,
+    input logic         pix_skid_rd,
+    input logic [127:0] pix_skid_data [ 0:1],
+    input logic         pix_skid_last [ 0:1]
 );
 
   localparam int REC_BEATS = 56;
@@ -586,7 +616,7 @@ module tq_out_formal_chk (
   // Abort marker model
   // ---------------------------------------------------------------------------
   logic [     14:0] mk_model        [MARKERS];
-  logic [MK_AW-1:0] mk_wr;
+  logic [MK_AW-1:0] model_mk_wr;
   logic [MK_AW-1:0] mk_rec_rd;
   logic [MK_AW-1:0] mk_pix_rd;
   logic [  MK_AW:0] mk_rec_pend;
@@ -603,13 +633,13 @@ module tq_out_formal_chk (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mk_wr       <= '0;
+      model_mk_wr <= '0;
       mk_rec_rd   <= '0;
       mk_pix_rd   <= '0;
       mk_rec_pend <= '0;
       mk_pix_pend <= '0;
     end else begin
-      if (regs_abort_valid) mk_wr <= mk_wr + 1'b1;
+      if (regs_abort_valid) model_mk_wr <= model_mk_wr + 1'b1;
       if (rec_marker_beat && m_rec_tready) mk_rec_rd <= mk_rec_rd + 1'b1;
       if (pix_marker_beat && m_pix_tready) mk_pix_rd <= mk_pix_rd + 1'b1;
       mk_rec_pend <= mk_rec_pend + (MK_AW + 1)'(regs_abort_valid) -
@@ -620,8 +650,12 @@ module tq_out_formal_chk (
   end
 
   always @(posedge clk) begin
-    if (regs_abort_valid) mk_model[mk_wr] <= {regs_abort_gen, regs_abort_tag, regs_abort_stream};
+    if (regs_abort_valid) mk_model[model_mk_wr] <= {regs_abort_gen, regs_abort_tag, regs_abort_stream};
   end
+
+  function automatic logic [127:0] marker_word(input logic [14:0] entry);
+    marker_word = {72'd0, 20'd0, entry[14:7], instance_id, 8'd0, 8'd0, entry[6:3], entry[2:0], 2'd1};
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Properties
@@ -664,16 +698,11 @@ module tq_out_formal_chk (
   // one marker beat on each output per accepted abort, in order
   f_out_rec_marker :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !rec_marker_beat || (mk_rec_pend != 0 && m_rec_tlast &&
-      m_rec_tdata == {
-        72'd0, 20'd0, rec_head[14:7], instance_id, 8'd0, 8'd0, rec_head[6:3], rec_head[2:0], 2'd1
-      }));
+      !rec_marker_beat || (mk_rec_pend != 0 && m_rec_tlast && m_rec_tdata == marker_word(rec_head)));
   f_out_pix_marker :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !pix_marker_beat || (mk_pix_pend != 0 && m_pix_tlast &&
-      m_pix_tdata == {
-        72'd0, 20'd0, pix_head[14:7], instance_id, 8'd0, 8'd0, pix_head[6:3], pix_head[2:0], 2'd1
-      }));
+      !pix_marker_beat || (mk_pix_pend != 0 && m_pix_tlast && m_pix_tdata == marker_word(pix_head)));
+
   // progress within a bound under a fair TREADY
   f_out_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -683,6 +712,138 @@ module tq_out_formal_chk (
   f_out_marker_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       mk_rec_pend <= MARKERS && mk_pix_pend <= MARKERS);
+
+  // ---------------------------------------------------------------------------
+  // Invariants
+  // ---------------------------------------------------------------------------
+  // These tie the models above to the formatter's own state. They make the
+  // properties inductive, so the proof needs no depth bound, and the simulator
+  // checks them as well.
+  logic         mk_busy;
+  logic         mb_busy;
+  logic         dropped;
+  logic [ 31:0] mk_match;
+  logic         rec_skid_other;
+  logic         pix_skid_other;
+  logic [127:0] pix_hdr;
+  logic [  6:0] rec_held;
+  logic [  5:0] pix_held;
+  logic [  8:0] rec_slack;
+  logic [  8:0] pix_slack;
+
+  assign mk_busy        = busy && mk_item;
+  assign mb_busy        = busy && !mk_item;
+  assign dropped        = rec_sent && rec_beat == 6'd0;
+  assign rec_skid_other = !rec_skid_rd;
+  assign pix_skid_other = !pix_skid_rd;
+  assign pix_hdr        = {{(128 - HDR_ID_W) {1'b0}}, model_hdr[HDR_ID_W-1:0]};
+  assign rec_held       = rec_count + 7'(rec_skid_count) + 7'(rec_valid_p1);
+  assign pix_held       = pix_count + 6'(pix_skid_count);
+  // latest age of the next beat, counting MAX_STALL + 1 cycles a beat
+  assign rec_slack      = 9'd3 * 9'(rec_count) + 9'd2 + 9'(rec_stall > 2'd2 ? 2'd2 : rec_stall);
+  assign pix_slack      = 9'd3 * 9'(pix_count) + 9'd1 + 9'(pix_stall > 2'd2 ? 2'd2 : pix_stall);
+
+  always_comb begin
+    for (int k = 0; k < MARKERS; k++) begin
+      mk_match[k] = {1'b0, 5'(k) - mk_rd} >= mk_count || mk_model[k] == mk_fifo[k];
+    end
+  end
+
+  // marker queue
+  f_out_inv_mk_wr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      model_mk_wr == mk_wr && mk_wr == 5'(mk_rd + 5'(mk_count)) && mk_count <= MARKERS);
+  f_out_inv_mk_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) &mk_match);
+  f_out_inv_mk_pend :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mk_rec_pend == mk_count - 6'(mk_busy && rec_sent) &&
+      mk_pix_pend == mk_count - 6'(mk_busy && pix_sent) &&
+      mk_rec_rd == 5'(mk_rd + 5'(mk_busy && rec_sent)) &&
+      mk_pix_rd == 5'(mk_rd + 5'(mk_busy && pix_sent)));
+
+  // idle formatter
+  f_out_inv_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy || (!rec_act && !pix_act && !rec_valid_p1 && rec_skid_count == 2'd0 &&
+      pix_skid_count == 2'd0 && !mk_item && !out_dq_retire));
+  f_out_inv_skid_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_skid_count <= 2'd2 && pix_skid_count <= 2'd2 &&
+      rec_skid_wr == (rec_skid_rd ^ (rec_skid_count == 2'd1)) &&
+      pix_skid_wr == (pix_skid_rd ^ (pix_skid_count == 2'd1)));
+
+  // one marker in flight
+  f_out_inv_mk_item :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !mk_busy || (mk_count != 6'd0 && hdr == marker_word(mk_fifo[mk_rd]) &&
+      rec_beat <= 6'd1 && pix_beat <= 6'd1 &&
+      rec_act == (rec_beat == 6'd0) && pix_act == (pix_beat == 6'd0) &&
+      6'(rec_sent) + 6'(rec_skid_count) + 6'(rec_valid_p1) == rec_beat &&
+      6'(pix_sent) + 6'(pix_skid_count) == pix_beat &&
+      (!rec_valid_p1 || (rec_beat_p1 == 6'd0 && rec_last_p1)) &&
+      (rec_skid_count == 2'd0 || (rec_skid_data[rec_skid_rd] == hdr && rec_skid_last[rec_skid_rd])) &&
+      (pix_skid_count == 2'd0 || (pix_skid_data[pix_skid_rd] == hdr && pix_skid_last[pix_skid_rd]))));
+
+  // one MB in flight
+  f_out_inv_mb_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mb_inflight == mb_busy && (!mb_busy || (hdr == model_hdr && qid == model_qid &&
+      lbuf == model_lbuf && cbuf == model_cbuf)));
+  f_out_inv_mb_retire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !mb_busy || (out_dq_retire ? rec_sent && pix_sent : !(rec_sent && pix_sent) || dropped));
+  f_out_inv_mb_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !mb_busy || (dropped == (pix_sent && pix_beat == 6'd0) &&
+      (rec_beat != 6'd0 || pix_beat != 6'd0 || !mb_raised) && (!dropped ||
+      (mb_may_skip && rec_count == 7'd0 && pix_count == 6'd0 && !rec_valid_p1 &&
+      rec_skid_count == 2'd0 && pix_skid_count == 2'd0))));
+
+  // record path of an MB
+  f_out_inv_rec_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !mb_busy || dropped || (rec_held == 7'(rec_beat) && rec_beat <= REC_BEATS &&
+      rec_act == (rec_beat != REC_BEATS) && rec_sent == (rec_count == REC_BEATS) &&
+      (!rec_valid_p1 || (rec_beat_p1 == rec_beat - 6'd1 &&
+      rec_last_p1 == (rec_beat_p1 == REC_BEATS - 1)))));
+  f_out_inv_rec_skid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !mb_busy || rec_skid_count == 2'd0 ||
+      (rec_skid_last[rec_skid_rd] == (rec_count == REC_BEATS - 1) &&
+      (rec_count != 7'd0 || rec_skid_data[rec_skid_rd] == model_hdr) &&
+      (rec_skid_count != 2'd2 || rec_skid_last[rec_skid_other] == (rec_count == REC_BEATS - 2))));
+
+  // pixel path of an MB
+  f_out_inv_pix_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !mb_busy || dropped || (pix_held == pix_beat && pix_beat <= PIX_BEATS &&
+      pix_act == (pix_beat != PIX_BEATS) && pix_sent == (pix_count == PIX_BEATS)));
+  f_out_inv_pix_skid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !mb_busy || pix_skid_count == 2'd0 ||
+      (pix_skid_last[pix_skid_rd] == (pix_count == PIX_BEATS - 1) &&
+      (pix_count != 6'd0 || pix_skid_data[pix_skid_rd] == pix_hdr) &&
+      (pix_skid_count != 2'd2 || pix_skid_last[pix_skid_other] == (pix_count == PIX_BEATS - 2))));
+
+  // Both outputs drain one beat in MAX_STALL + 1 cycles at worst once their
+  // first beat is up, so the age stays within the next beat's latest time.
+  f_out_inv_rec_age :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(mb_busy && fair) || dropped || rec_sent ||
+      (rec_skid_count == 2'd0 ? (age <= 9'd1 && rec_count == 7'd0 &&
+      rec_beat == 6'(age) && rec_valid_p1 == (age == 9'd1)) :
+      (age <= rec_slack && (rec_valid_p1 || rec_beat == REC_BEATS) && age >= 9'd2)));
+  f_out_inv_pix_age :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(mb_busy && fair) || dropped || pix_sent ||
+      (pix_skid_count == 2'd0 ? (age == 9'd0 && pix_beat == 6'd0) : age <= pix_slack));
+  f_out_inv_done_age :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(mb_busy && fair && rec_sent && pix_sent) || dropped || age <= 9'd170);
+  f_out_inv_stall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(mb_busy && fair && age != 9'd0) || (rec_stall <= 2'd2 && pix_stall <= 2'd2));
 
 endmodule
 
@@ -711,7 +872,36 @@ bind tq_out tq_out_formal_chk u_tq_out_formal_chk (
     .m_pix_tvalid     (m_pix_tvalid),
     .m_pix_tready     (m_pix_tready),
     .m_pix_tdata      (m_pix_tdata),
-    .m_pix_tlast      (m_pix_tlast)
+    .m_pix_tlast      (m_pix_tlast),
+    .busy             (busy),
+    .mk_item          (mk_item),
+    .mk_wr            (mk_wr),
+    .mk_rd            (mk_rd),
+    .mk_count         (mk_count),
+    .mk_fifo          (mk_fifo),
+    .hdr              (hdr),
+    .qid              (qid),
+    .lbuf             (lbuf),
+    .cbuf             (cbuf),
+    .rec_act          (rec_act),
+    .rec_sent         (rec_sent),
+    .rec_beat         (rec_beat),
+    .rec_valid_p1     (rec_valid_p1),
+    .rec_beat_p1      (rec_beat_p1),
+    .rec_last_p1      (rec_last_p1),
+    .rec_skid_count   (rec_skid_count),
+    .rec_skid_wr      (rec_skid_wr),
+    .rec_skid_rd      (rec_skid_rd),
+    .rec_skid_data    (rec_skid_data),
+    .rec_skid_last    (rec_skid_last),
+    .pix_act          (pix_act),
+    .pix_sent         (pix_sent),
+    .pix_beat         (pix_beat),
+    .pix_skid_count   (pix_skid_count),
+    .pix_skid_wr      (pix_skid_wr),
+    .pix_skid_rd      (pix_skid_rd),
+    .pix_skid_data    (pix_skid_data),
+    .pix_skid_last    (pix_skid_last)
 );
 
 // -----------------------------------------------------------------------------
