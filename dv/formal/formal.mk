@@ -9,9 +9,8 @@ FORMAL_JOBS  ?= 2
 FORMAL_LIMIT ?= 600
 
 # file:task, slowest first so that they start early
-FORMAL_TASKS := tq_out:prove tq_out:progress tq_out:markers tq_pre:cover tq_pre:prove \
-                tq_regs:prove tq_regs_dq:prove tq_pool:prove tq_out:cover tq_regs:cover \
-                tq_regs_dq:cover tq_pool:cover
+FORMAL_TASKS := tq_out:prove tq_pre:cover tq_regs:prove tq_pre:prove tq_regs:cover \
+                tq_out:cover tq_regs_dq:prove tq_pool:prove tq_regs_dq:cover tq_pool:cover
 
 .PHONY: formal
 

@@ -1,7 +1,7 @@
 # =============================================================================
 # tq_out.sby : formatter packets, markers and progress
 # =============================================================================
-# k-induction, unbounded with the checker's invariants
+# Unbounded by k-induction, with the invariants of the checker
 
 [tasks]
 prove

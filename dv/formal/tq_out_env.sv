@@ -103,7 +103,7 @@ module tq_out_env (
     if (started) assume (instance_id == id_before);
     if (rst_n) begin
       assume (!(regs_abort_valid && abort_before));
-      assume (!regs_abort_valid || u_out.mk_count < MARKER_DEPTH);
+      assume (!regs_abort_valid || u_out.mk_count < MARKER_DEPTH || u_out.mk_pop);
     end
   end
 

@@ -182,6 +182,14 @@ module tq_regs_env (
     end
   end
 
+  // An access phase that was already up when reset ended only has to complete
+  logic reset_access;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_access <= 1'b1;
+    else if (!(psel && penable && !pready)) reset_access <= 1'b0;
+  end
+
   logic in_transfer;
   logic same_request;
 
@@ -195,7 +203,7 @@ module tq_regs_env (
     if (rst_n) begin
       assume (!penable || psel);
       assume (!in_transfer || (psel && penable && same_request));
-      assume (!(psel && penable) || in_transfer);
+      assume (!(psel && penable) || in_transfer || reset_access);
       assume (!pre_desc_valid || regs_dq_ready);
       assume (!pre_dq_drop || dq_valid[pre_dq_qid]);
       assume (!out_dq_retire || dq_valid[out_dq_qid]);

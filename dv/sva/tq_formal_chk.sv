@@ -318,7 +318,9 @@ module tq_pre_formal_chk (
     input logic [1:0] slot_used_q,
     input logic [1:0] slot_filled_q,
     input logic [1:0] slot_drain_q,
-    input logic [1:0] drain_done
+    input logic [1:0] drain_done,
+    input logic       pre_abort_valid,
+    input logic       regs_abort_ack
 );
 
   // ---------------------------------------------------------------------------
@@ -436,6 +438,10 @@ module tq_pre_formal_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       drain_done == 2'b00 || (pre_dq_drop && pre_dq_qid == drain_qid));
 
+  // The proof assumes this of the register file, so the simulator checks it
+  f_pre_env_abort_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) !regs_abort_ack || pre_abort_valid);
+
 endmodule
 
 bind tq_pre tq_pre_formal_chk u_tq_pre_formal_chk (
@@ -453,7 +459,9 @@ bind tq_pre tq_pre_formal_chk u_tq_pre_formal_chk (
     .slot_used_q    (slot_used_q),
     .slot_filled_q  (slot_filled_q),
     .slot_drain_q   (slot_drain_q),
-    .drain_done     (drain_done)
+    .drain_done     (drain_done),
+    .pre_abort_valid(pre_abort_valid),
+    .regs_abort_ack (regs_abort_ack)
 );
 
 // -----------------------------------------------------------------------------
@@ -919,7 +927,14 @@ module tq_regs_formal_chk (
     input logic        apb_table_write,
     input logic        write_done,
     input logic        hit_scalar,
-    input logic [ 3:0] target_bank
+    input logic [ 3:0] target_bank,
+    input logic        psel,
+    input logic        penable,
+    input logic        pwrite,
+    input logic [16:0] paddr,
+    input logic [31:0] pwdata,
+    input logic [ 3:0] pstrb,
+    input logic        pready
 );
 
   // ---------------------------------------------------------------------------
@@ -974,6 +989,48 @@ module tq_regs_formal_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       !bank_write || !(write_to_active || pending_q[write_stream] || bank_ref[target_bank]));
 
+  // ---------------------------------------------------------------------------
+  // APB4 master contract
+  // ---------------------------------------------------------------------------
+  // The proof assumes this of the firmware port, so the simulator checks it
+  logic        prev_psel;
+  logic        prev_penable;
+  logic        prev_pready;
+  logic [53:0] prev_request;
+  logic        in_transfer;
+  logic        reset_access;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_psel    <= 1'b0;
+      prev_penable <= 1'b0;
+      prev_pready  <= 1'b0;
+    end else begin
+      prev_psel    <= psel;
+      prev_penable <= penable;
+      prev_pready  <= pready;
+    end
+  end
+
+  always @(posedge clk) prev_request <= {pwrite, paddr, pwdata, pstrb};
+
+  // An access phase that was already up when reset ended only has to complete
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_access <= 1'b1;
+    else if (!(psel && penable && !pready)) reset_access <= 1'b0;
+  end
+
+  assign in_transfer = prev_psel && !(prev_penable && prev_pready);
+
+  f_regs_env_apb_enable :
+  assert property (@(posedge clk) disable iff (!rst_n) !penable || psel);
+  f_regs_env_apb_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !in_transfer || (psel && penable && {pwrite, paddr, pwdata, pstrb} == prev_request));
+  f_regs_env_apb_setup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(psel && penable) || in_transfer || reset_access);
+
 endmodule
 
 bind tq_regs tq_regs_formal_chk u_tq_regs_formal_chk (
@@ -988,5 +1045,12 @@ bind tq_regs tq_regs_formal_chk u_tq_regs_formal_chk (
     .apb_table_write(apb_table_write),
     .write_done     (write_done),
     .hit_scalar     (hit_scalar),
-    .target_bank    (target_bank)
+    .target_bank    (target_bank),
+    .psel           (psel),
+    .penable        (penable),
+    .pwrite         (pwrite),
+    .paddr          (paddr),
+    .pwdata         (pwdata),
+    .pstrb          (pstrb),
+    .pready         (pready)
 );
