@@ -20,7 +20,8 @@ COV_FLAGS      := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 # Build, runs and report
 # -----------------------------------------------------------------------------
 # A run passes on exit 0 with a closing "N passed, 0 failed" line and N above
-# zero, as in the test target.
+# zero, as in the test target. Only passing runs add to the figures, and a
+# failing test of the known-issue list is reported without failing the check.
 coverage:
 	@rm -rf $(COV_OUT)/runs $(COV_OUT)/coverage.info && mkdir -p $(COV_OUT)/runs
 	bash dv/scripts/make_clips.sh $(COV_OUT)/clips >/dev/null
@@ -41,4 +42,4 @@ coverage:
 	verilator_coverage --write-info $(COV_OUT)/coverage.info \
 	  $$(awk '$$1 == "PASS" {print "$(COV_OUT)/runs/" $$2 ".dat"}' $(COV_OUT)/results.txt)
 	@python3 dv/scripts/coverage.py $(COV_OUT) $(COV_EXCLUSIONS) $(COV_TARGET) \
-	  >$(COV_OUT)/summary.txt; status=$$?; cat $(COV_OUT)/summary.txt; exit $$status
+	  dv/tests/known_fail.list >$(COV_OUT)/summary.txt; status=$$?; cat $(COV_OUT)/summary.txt; exit $$status

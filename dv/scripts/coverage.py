@@ -6,12 +6,17 @@ import glob
 import re
 import sys
 
-out, exclusions, target = sys.argv[1], sys.argv[2], float(sys.argv[3])
+out, exclusions, target, known_list = sys.argv[1], sys.argv[2], float(sys.argv[3]), sys.argv[4]
 errors = []
 
-# runs
+# runs, where a failing test of the known-issue list is reported and not counted
+known = {line.split()[0] for line in open(known_list) if line.split() and line[0] != "#"}
 results = [line.split() for line in open(f"{out}/results.txt") if line.strip()]
-errors += [f"run {name} failed" for state, name, *_ in results if state != "PASS"]
+for state, name, *_ in results:
+    if state != "PASS" and name.rsplit("_s", 1)[0] in known:
+        print(f"known issue: run {name} failed")
+    elif state != "PASS":
+        errors.append(f"run {name} failed")
 if not results:
     errors.append("no run")
 

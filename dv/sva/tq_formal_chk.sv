@@ -721,6 +721,14 @@ module tq_out_formal_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       mk_rec_pend <= MARKERS && mk_pix_pend <= MARKERS);
 
+  // The proof assumes a strapped ID, so the simulator checks it
+  logic [2:0] id_before;
+
+  always @(posedge clk) id_before <= instance_id;
+
+  f_out_env_id_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) instance_id == id_before);
+
   // ---------------------------------------------------------------------------
   // Invariants
   // ---------------------------------------------------------------------------
