@@ -35,11 +35,12 @@ run time.
 
 The same testbench builds in the simulator and in Verilator. ``make test``
 runs the whole list in the simulator and the list ``dv/tests/regress_vl.list``
-in Verilator. ``make test`` last gave 96 passed, 0 failed. The cover points
+in Verilator. ``make test`` last gave 96 passed, 0 failed, before the
+pruned-policy tests of Section 5 were added. The cover points
 of the test plan (MB types, every I4, I16 and chroma mode chosen, QP 0 and
 51, widths 4 and 256, slices starting mid-row, a stall on the last MB, a
 commit at picture start, every error flag and an abort marker) are counted by
-``dv/coverage/tq_cov.sv`` in ``make coverage`` (section 6).
+``dv/coverage/tq_cov.sv`` in ``make coverage`` (Section 8).
 
 2 Invariants
 ============
@@ -57,9 +58,13 @@ Prediction reads only              ``tq_ipred_chk`` (every requested mode has
 reconstructed neighbors            its samples in available MBs or committed
                                    blocks; blocks in order), ``tq_cost_chk``
 The chosen mode's cost is no       scoreboard (record cost equals the least of
-greater than any evaluated         the model's alternatives, tie rule),
-candidate's, ties to the lowest    ``tq_cost_chk`` (block, I16 and MB
-mode number                        decisions inside the engine)
+greater than any evaluated         the alternatives the model evaluated under
+candidate's, ties to the lowest    the bank's policy, tie rule; every I4, I16
+mode number                        and chroma mode of the record is a least
+                                   cost of the model's evaluated list; a
+                                   stopped I4 chain is never chosen),
+                                   ``tq_cost_chk`` (block, I16 and MB
+                                   decisions inside the engine)
 Every MB of a picture carries one  scoreboard
 generation
 ================================== ===========================================
@@ -78,8 +83,11 @@ tb_tqr            tq_tqr against the model's transform, quantizer and DC
                   functions, slots interleaved, QP 0 and 51, resets
 tb_ipred          tq_ipred against the model's prediction functions, every
                   availability, plane at extreme edges, resets
-tb_cost_seq       the tq_cost sequencer with the real TQR, predictor and pool
-                  against a reference built from the model's functions
+tb_cost_seq       the tq_cost sequencer with the real TQR, predictor, SATD unit
+                  and pool against a reference built from the model's
+                  functions, both policies; the SPP ranking, I4 lists, SATD
+                  choice and early termination of the pruned policy are
+                  computed in the bench
 tb_cost_rate      tq_cost_rate and tq_cost_token against a rate function
                   written in the bench
 tb_regs           tq_regs against an expectation model of the register map,
@@ -87,7 +95,10 @@ tb_regs           tq_regs against an expectation model of the register map,
 tb_pre            tq_pre pairing, drops and buffers against a bench model
 tb_nbr            tq_nbr context against a behavioural picture model at widths
                   4, 5, 6 and 256
-tb_model_selftest hand-computed values from the standard for the model itself
+tb_model_selftest hand-computed values from the standard for the model itself,
+                  and for the pruned policy: SPP costs and ranking, reference
+                  checks, every candidate-list rule, SATD sums, both ends of
+                  early termination and RD evaluation counts
 ================= ============================================================
 
 4 Top-level tests
@@ -131,9 +142,176 @@ malformed           every malformed source kind, then a clean picture
 tables_random       random tables whose rate sums saturate
 perf                cycles per MB, full policy, I and P pictures
 perf_p              cycles per MB with four motion-estimator candidates
+switch              200 and more stream and configuration switches under
+                    backpressure, with their input bubbles (Section 5)
+switch_last_mb      a commit and a stream switch on the last MB, 64 wide,
+                    with the record, the pixel and both outputs stalled
 =================== ==========================================================
 
-5 Formal proofs
+5 Pruned policy
+===============
+
+5.1 Tests
+---------
+
+The model carries the pruned policy of the algorithm chapter (Section 9)
+next to the full policy and takes the policy and thresholds from each bank.
+For every MB it lists the alternatives the policy evaluated, the rule each
+I4 block took, the SATD of each I16 mode, the block after which early
+termination stopped the chain and the number of RD evaluations (I4 modes,
+I16 modes with RD, chroma modes and inter candidates). The scoreboard
+prints per-policy totals of the record cost field and of the RD evaluations
+at the end of every test, together with the number of blocks per rule and
+the blocks where the list left out the mode that full RD would have chosen
+in an I_NxN MB.
+
+A test named with the ``pruned_`` prefix after a full-policy test runs that
+test with every bank in the pruned policy. The run options ``+POLICY``,
+``+THR=recommended`` (the thresholds of the algorithm chapter's Table 6),
+``+T_MAD``, ``+T_MADH``, ``+T_MADV``, ``+T_CLOSE``, ``+EARLY_TERM`` and
+``+NEIGHBOR_EXIT`` override the banks a test builds. Random banks of
+variants 2 and 3 draw random thresholds.
+
+Table 4 lists the pruned-policy tests.
+
+Table 4. Pruned-policy tests.
+
+=================== ==========================================================
+Test                Checks
+=================== ==========================================================
+pruned_exits        one picture pair per exit (MAD, MADH, MADV, neighbor,
+                    close-adjacent, fallback) with only that exit enabled;
+                    each must be taken and must leave out the full-RD mode
+                    of some block of an I_NxN MB
+pruned_early        flat pictures that stop after block 16 and after block 1
+                    (fewer stage-2 cycles in PERF_MAX than with the enable
+                    clear), equal I4 and I16 costs that must not stop, and
+                    textured P pictures
+pruned_edges        slices starting at the top neighbor, on every MB and in
+                    row 0 and column 0, so that every MB without D is checked
+pruned_mixed        full and pruned banks alternating in one stream, each
+                    committed while the previous picture is in the engine
+pruned_slices       the edges test in the pruned policy
+pruned_plane        the plane_extreme test in the pruned policy
+pruned_qp           the qp_extremes test in the pruned policy
+pruned_clip_i       clips as I pictures in the pruned policy
+pruned_clip_p       clips as I then P pictures in the pruned policy
+pruned_rand_intra   random intra pictures in the pruned policy
+pruned_rand_inter   random P pictures in the pruned policy
+perf_pruned         cycles per MB with the recommended thresholds
+=================== ==========================================================
+
+An MPM that needs the top-left samples cannot occur in block 0 of an MB
+without D, because such an MB arises only where the slice starts at B. Its
+left block then has no top samples and its top block no left samples, so the
+MPM is 0, 1, 2, 3 or 7. The DC replacement of rule 7 is therefore checked by
+the model self-test alone, and ``pruned_edges`` checks that it never occurs.
+
+5.2 Measurements
+----------------
+
+``make perf`` runs ``perf_pruned`` on the 80x64 mandelbrot clip as I
+pictures and as P pictures with four candidates. It prints the steady
+record interval and PERF_MAX, and both must be at most 600 cycles.
+
+``make ratio`` runs each clip (testsrc2 64x48 and 96x32, mandelbrot 96x32
+and 80x64, noise 80x64 and 64x48) once per policy, as listed in
+``dv/tests/ratio.list``. At QP 22, 30 and 38 the clip is coded as an I
+picture followed by P pictures with four candidates searched in its own
+reconstruction, with the thresholds of Table 6 of the algorithm chapter.
+Every record is compared with the model in the same run, and the scoreboard
+prints the total of the record cost field. ``dv/scripts/cost_ratio.sh``
+sums the totals per policy, prints the mean RD evaluations per MB of each
+and fails unless every run passed, every run printed its total and the
+pruned total is at most 1.03 times the full total.
+
+6 Stream and configuration switches
+===================================
+
+6.1 Measurement
+---------------
+
+Switch bubbles are counted as the microarchitecture defines them (Switch
+bubbles section). The probe ``tq_switch_mon`` is bound into ``tq_top`` and
+only observes. At every ``cost_mb_start`` it records the cycle, the MB's
+stream, tag and position from the working set, and the cycle of the last
+``cost_s2_release`` before it. At the source port it sees the picture starts
+and the last cycle in which TVALID was low. The bubbles of a start are the
+cycles strictly between that release and the start.
+
+A picture start is a switch when its stream differs from that of the
+previous picture or when it takes a commit. The test checks the generation
+of every picture start against its plan, so a start counted as a commit has
+taken exactly one. A start is left out of the figures, and printed, when the
+previous picture was aborted, because the discarded rest of that picture
+holds the source input, or when source TVALID was low in any cycle from the
+stage-2 start of the MB before it. The test fails when fewer than 200
+switches are measured or when one takes more than 40 bubbles. Picture
+starts that are no switch and MB starts inside pictures are printed for
+comparison.
+
+6.2 Stimulus
+------------
+
+The ``switch`` test plans 260 pictures of 4x1 to 6x3 MBs, half of them 64
+pixels wide, over all eight streams. The streams run in rounds of random
+order, and about one picture in seven is followed by another of its stream.
+After a stream's first picture, half of its pictures take a commit that
+changes one to three of the picture QP, the chroma QP offsets, the scaling
+lists with their multipliers, lambda, the coefficient-bit tables, the
+rounding and the mode bits, and often the picture size and type. Firmware
+writes only the shadow words that differ from the bank's image while the
+stream's pictures run, and commits once the stream's previous picture has
+started. About one picture in twenty is aborted after one MB or more. For
+every picture, each output draws a TREADY chance between 20 and 100 percent
+(from 5 percent with ``+READY_MIN=5`` in seed 2) and stalls of up to 400
+cycles. The source and candidate inputs have no gaps, and at most
+three pictures wait at the source ahead of the one entering. Scoreboarding
+and the one-generation-per-picture check stay on.
+
+The policy bit is left unchanged by default, because the pruned policy is
+not built yet. The plusarg ``+SWITCH_POLICY`` makes commits toggle it.
+
+``switch_last_mb`` runs three rounds at 64 pixels wide. In each, picture A
+of one stream and picture B of another are queued back to back. Once the
+last MB of A is taken, one output (record, then pixel, then both) is held
+for 1,500 cycles and the commit of B's stream is written, in the last round
+with a commit of A's stream too. Once B has started, the output is held for
+3,000 cycles more. The test checks that B started before the last MB of A
+left, that the last MB of A carries A's generation on both outputs, that
+every MB of B carries the next generation of its stream, that A's stream
+takes its own commit with its next picture, and the bubbles of each switch.
+
+6.3 Results
+-----------
+
+Table 5 gives the figures that ``make switch`` printed for seeds 1 and 2
+of the regression list, under the full policy.
+
+Table 5. Switch bubbles.
+
+================================= ============ ======== ========
+Figure                            Limit        Seed 1   Seed 2
+================================= ============ ======== ========
+Switches measured                 at least 200 222      223
+Bubbles per switch, mean                       2.0      2.0
+Bubbles per switch, worst         40           2        2
+Starts after an aborted picture                12       10
+Starts with the source idle                    1        5
+Starts without a switch, worst                 2        2
+MB starts inside pictures, worst               2        2
+================================= ============ ======== ========
+
+Every stage-2 restart took 2 bubbles, at a switch as inside a picture. The
+starts with the source idle are those where firmware had not yet finished a
+commit when the source ran out of pictures. The
+first MB of a new picture began stage 1 at least 406 cycles before the
+release of the last MB of the previous one, so stage 1 never held stage 2
+back in these runs. ``switch_last_mb`` measured 2 bubbles in each of its
+switches. The pruned policy shortens the stage-2 time of an MB, which
+shrinks that margin, and it is not measured here.
+
+7 Formal proofs
 ===============
 
 SymbiYosys proves the properties of ``dv/sva/tq_formal_chk.sv`` on five
@@ -145,11 +323,11 @@ contents. The same checkers are bound into the top-level testbench, so every
 property also runs as a concurrent assertion in the simulator and in
 Verilator.
 
-Table 4 lists the proofs. Every property is proved without a depth bound.
+Table 6 lists the proofs. Every property is proved without a depth bound.
 ``make formal`` runs the proofs and the reachability checks two at a time,
 and it fails on any result other than a pass, an undecided proof included.
 
-Table 4. Formal proofs.
+Table 6. Formal proofs.
 
 ============ ================================================== ============= =======
 Proof        Properties                                         Engine        Time
@@ -184,10 +362,10 @@ held header beat, and the handoff age against the latest time of the next
 beat, three cycles a beat. They are proved with the properties, never
 assumed, and the simulator checks them as well.
 
-Table 5 gives what each harness assumes of the neighbouring units. Each
+Table 7 gives what each harness assumes of the neighbouring units. Each
 assumption is asserted in simulation by the checker named.
 
-Table 5. Harness assumptions.
+Table 7. Harness assumptions.
 
 ============ ===================================================== ==================
 Harness      Assumption                                            Asserted by
@@ -210,11 +388,11 @@ tq_out       aborts are one-cycle pulses that find room in the     ``tq_regs_chk
 
 Each harness also has a cover task that reaches its queue full, back-to-back
 hand-offs, releases and markers (depths 12 to 70 cycles), which shows that
-the assumptions leave the cases of interest open. The times in Table 4 are
+the assumptions leave the cases of interest open. The times in Table 6 are
 those of the last ``make formal`` run, which took 2 minutes in all with two
 jobs, on a machine loaded by other work.
 
-6 Coverage
+8 Coverage
 ==========
 
 ``make coverage`` builds the top-level testbench in Verilator with line and
@@ -226,9 +404,9 @@ It fails when a run fails, when lines or branches are below 90%, when a cover
 point is missed, when the report is missing or holds a line it cannot read,
 and when an exclusion has no reason or its range has moved.
 
-Table 6 gives the figures of the last run.
+Table 8 gives the figures of the last run.
 
-Table 6. Coverage of ``rtl/core``.
+Table 8. Coverage of ``rtl/core``.
 
 ================ ======== ========================= ==================
 Figure           Target   Measured                  Run
@@ -247,9 +425,9 @@ forwarding of a write-back into the top-row registers. The simulator's
 regression is not measured, because the simulator counts no line or branch
 coverage.
 
-Table 7 lists the exclusions (``dv/coverage/exclusions.vlt``).
+Table 9 lists the exclusions (``dv/coverage/exclusions.vlt``).
 
-Table 7. Coverage exclusions.
+Table 9. Coverage exclusions.
 
 ========================== =============================================
 Points                     Reason
