@@ -332,21 +332,21 @@ Table 6. Formal proofs.
 ============ ================================================== ============= =======
 Proof        Properties                                         Engine        Time
 ============ ================================================== ============= =======
-tq_regs_dq   descriptor queue: valid entries, ready and lowest  abc pdr       8 s 
+tq_regs_dq   descriptor queue: valid entries, ready and lowest  abc pdr       10 s
              free index match a reference model, fields intact
              while an entry lives, bank references
-tq_regs      generation steps only at a picture start that      abc pdr       42 s  
+tq_regs      generation steps only at a picture start that      abc pdr       35 s
              takes a pending commit, the commit is taken, no
              bank write reaches the active bank, a bank under
              commit or one in use (and the queue properties
              above, inside the register file)
-tq_pool      no buffer offered to a second owner, both luma     abc pdr       3 s   
+tq_pool      no buffer offered to a second owner, both luma     abc pdr       4 s
              ports offer distinct buffers, a freed buffer is
              offered again
-tq_pre       stage-1 slots: none started twice, stage 2 takes   abc pdr       44 s 
+tq_pre       stage-1 slots: none started twice, stage 2 takes   abc pdr       41 s
              them in fill order with their own queue entries,
              an abandoned slot drops the entry it started with
-tq_out       one MB at a time, retired once, after both packets k-induction,  58 s 
+tq_out       one MB at a time, retired once, after both packets k-induction,  52 s
              or neither, buffers freed at retire, beat counts,  Yices, k = 3
              TLAST and headers, one marker beat on each output
              per accepted abort in order, and retire within
@@ -389,8 +389,9 @@ tq_out       aborts are one-cycle pulses that find room in the     ``tq_regs_chk
 Each harness also has a cover task that reaches its queue full, back-to-back
 hand-offs, releases and markers (depths 12 to 70 cycles), which shows that
 the assumptions leave the cases of interest open. The times in Table 6 are
-those of the last ``make formal`` run, which took 2 minutes in all with two
-jobs, on a machine loaded by other work.
+those of the last ``make formal`` run, on the RTL that includes the pruned
+policy, which took 2 minutes in all with two jobs on a machine loaded by other
+work.
 
 8 Coverage
 ==========
@@ -404,21 +405,28 @@ It fails when a run fails, when lines or branches are below 90%, when a cover
 point is missed, when the report is missing or holds a line it cannot read,
 and when an exclusion has no reason or its range has moved.
 
-Table 8 gives the figures of the last run.
+Table 8 gives the figures of the last run, on the RTL that includes the
+pruned-policy units.
 
 Table 8. Coverage of ``rtl/core``.
 
 ================ ======== ========================= ==================
 Figure           Target   Measured                  Run
 ================ ======== ========================= ==================
-Lines            90%      99.2% (3,142 of 3,166)    ``make coverage``
-Branches         90%      98.2% (1,494 of 1,522)    ``make coverage``
+Lines            90%      96.7% (3,450 of 3,567)    ``make coverage``
+Branches         90%      95.2% (1,634 of 1,716)    ``make coverage``
 Test-plan points all 41   41 of 41                  ``make coverage``
 ================ ======== ========================= ==================
 
-The run took 12 minutes of wall time and 11 minutes of processor time with
-two jobs, on a machine loaded by other work. Among the points that these runs
-miss are the stage-3 drop of an aborted MB in the formatter (reached by the
+The run took 9 minutes of wall time and 10 minutes of processor time with
+two jobs, on a machine loaded by other work. The four pruned-policy runs of
+the Verilator list (``pruned_exits``, ``pruned_early``, ``pruned_mixed`` and
+``pruned_clip_i``) failed on the ``a_i4_available`` assertion of
+``tq_cost_chk``. They stand in the known-issue list, so the check reported
+them without failing, and their data is not in the figures. Most of the
+missed points are therefore in ``tq_cost_satd`` (55 of 206 lines),
+``tq_cost_prune`` (20 of 126) and ``tq_cost`` (15 of 101). Elsewhere the runs
+miss the stage-3 drop of an aborted MB in the formatter (reached by the
 formatter's cover task), the drop of an aborted MB in the stage-2 control,
 the saturation arms of the cost and rate adders, and the neighbour manager's
 forwarding of a write-back into the top-row registers. The simulator's
