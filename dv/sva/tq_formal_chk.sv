@@ -511,18 +511,14 @@ module tq_out_formal_chk (
     input logic [  5:0] rec_beat_p1,
     input logic         rec_last_p1,
     input logic [  1:0] rec_skid_count,
-    input logic         rec_skid_wr,
-    input logic         rec_skid_rd,
-    input logic [127:0] rec_skid_data [ 0:1],
-    input logic         rec_skid_last [ 0:1],
+    input logic         rec_skid_order,
+    input logic         rec_second_last,
     input logic         pix_act,
     input logic         pix_sent,
     input logic [  5:0] pix_beat,
     input logic [  1:0] pix_skid_count,
-    input logic         pix_skid_wr,
-    input logic         pix_skid_rd,
-    input logic [127:0] pix_skid_data [ 0:1],
-    input logic         pix_skid_last [ 0:1]
+    input logic         pix_skid_order,
+    input logic         pix_second_last
 );
 
   localparam int REC_BEATS = 56;
@@ -739,8 +735,6 @@ module tq_out_formal_chk (
   logic         mb_busy;
   logic         dropped;
   logic [ 31:0] mk_match;
-  logic         rec_skid_other;
-  logic         pix_skid_other;
   logic [127:0] pix_hdr;
   logic [  6:0] rec_held;
   logic [  5:0] pix_held;
@@ -750,8 +744,6 @@ module tq_out_formal_chk (
   assign mk_busy        = busy && mk_item;
   assign mb_busy        = busy && !mk_item;
   assign dropped        = rec_sent && rec_beat == 6'd0;
-  assign rec_skid_other = !rec_skid_rd;
-  assign pix_skid_other = !pix_skid_rd;
   assign pix_hdr        = {{(128 - HDR_ID_W) {1'b0}}, model_hdr[HDR_ID_W-1:0]};
   assign rec_held       = rec_count + 7'(rec_skid_count) + 7'(rec_valid_p1);
   assign pix_held       = pix_count + 6'(pix_skid_count);
@@ -783,11 +775,12 @@ module tq_out_formal_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       busy || (!rec_act && !pix_act && !rec_valid_p1 && rec_skid_count == 2'd0 &&
       pix_skid_count == 2'd0 && !mk_item && !out_dq_retire));
-  f_out_inv_skid_pointers :
+  // The skid buffers hold up to two beats, the first on the port. The bind
+  // gives the buffer's own consistency and the TLAST of the second beat.
+  f_out_inv_skid :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_skid_count <= 2'd2 && pix_skid_count <= 2'd2 &&
-      rec_skid_wr == (rec_skid_rd ^ (rec_skid_count == 2'd1)) &&
-      pix_skid_wr == (pix_skid_rd ^ (pix_skid_count == 2'd1)));
+      rec_skid_count <= 2'd2 && pix_skid_count <= 2'd2 && rec_skid_order && pix_skid_order &&
+      m_rec_tvalid == (rec_skid_count != 2'd0) && m_pix_tvalid == (pix_skid_count != 2'd0));
 
   // one marker in flight
   f_out_inv_mk_item :
@@ -798,8 +791,8 @@ module tq_out_formal_chk (
       6'(rec_sent) + 6'(rec_skid_count) + 6'(rec_valid_p1) == rec_beat &&
       6'(pix_sent) + 6'(pix_skid_count) == pix_beat &&
       (!rec_valid_p1 || (rec_beat_p1 == 6'd0 && rec_last_p1)) &&
-      (rec_skid_count == 2'd0 || (rec_skid_data[rec_skid_rd] == hdr && rec_skid_last[rec_skid_rd])) &&
-      (pix_skid_count == 2'd0 || (pix_skid_data[pix_skid_rd] == hdr && pix_skid_last[pix_skid_rd]))));
+      (!m_rec_tvalid || (m_rec_tdata == hdr && m_rec_tlast)) &&
+      (!m_pix_tvalid || (m_pix_tdata == hdr && m_pix_tlast))));
 
   // one MB in flight
   f_out_inv_mb_state :
@@ -825,10 +818,10 @@ module tq_out_formal_chk (
       rec_last_p1 == (rec_beat_p1 == REC_BEATS - 1)))));
   f_out_inv_rec_skid :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !mb_busy || rec_skid_count == 2'd0 ||
-      (rec_skid_last[rec_skid_rd] == (rec_count == REC_BEATS - 1) &&
-      (rec_count != 7'd0 || rec_skid_data[rec_skid_rd] == model_hdr) &&
-      (rec_skid_count != 2'd2 || rec_skid_last[rec_skid_other] == (rec_count == REC_BEATS - 2))));
+      !mb_busy || !m_rec_tvalid ||
+      (m_rec_tlast == (rec_count == REC_BEATS - 1) &&
+      (rec_count != 7'd0 || m_rec_tdata == model_hdr) &&
+      (rec_skid_count != 2'd2 || rec_second_last == (rec_count == REC_BEATS - 2))));
 
   // pixel path of an MB
   f_out_inv_pix_beats :
@@ -837,10 +830,10 @@ module tq_out_formal_chk (
       pix_act == (pix_beat != PIX_BEATS) && pix_sent == (pix_count == PIX_BEATS)));
   f_out_inv_pix_skid :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !mb_busy || pix_skid_count == 2'd0 ||
-      (pix_skid_last[pix_skid_rd] == (pix_count == PIX_BEATS - 1) &&
-      (pix_count != 6'd0 || pix_skid_data[pix_skid_rd] == pix_hdr) &&
-      (pix_skid_count != 2'd2 || pix_skid_last[pix_skid_other] == (pix_count == PIX_BEATS - 2))));
+      !mb_busy || !m_pix_tvalid ||
+      (m_pix_tlast == (pix_count == PIX_BEATS - 1) &&
+      (pix_count != 6'd0 || m_pix_tdata == pix_hdr) &&
+      (pix_skid_count != 2'd2 || pix_second_last == (pix_count == PIX_BEATS - 2))));
 
   // Both outputs drain one beat in MAX_STALL + 1 cycles at worst once their
   // first beat is up, so the age stays within the next beat's latest time.
@@ -906,18 +899,14 @@ bind tq_out tq_out_formal_chk u_tq_out_formal_chk (
     .rec_beat_p1      (rec_beat_p1),
     .rec_last_p1      (rec_last_p1),
     .rec_skid_count   (rec_skid_count),
-    .rec_skid_wr      (rec_skid_wr),
-    .rec_skid_rd      (rec_skid_rd),
-    .rec_skid_data    (rec_skid_data),
-    .rec_skid_last    (rec_skid_last),
+    .rec_skid_order   (rec_skid_wr == (rec_skid_rd ^ (rec_skid_count == 2'd1))),
+    .rec_second_last  (rec_skid_last[!rec_skid_rd]),
     .pix_act          (pix_act),
     .pix_sent         (pix_sent),
     .pix_beat         (pix_beat),
     .pix_skid_count   (pix_skid_count),
-    .pix_skid_wr      (pix_skid_wr),
-    .pix_skid_rd      (pix_skid_rd),
-    .pix_skid_data    (pix_skid_data),
-    .pix_skid_last    (pix_skid_last)
+    .pix_skid_order   (pix_skid_wr == (pix_skid_rd ^ (pix_skid_count == 2'd1))),
+    .pix_second_last  (pix_skid_last[!pix_skid_rd])
 );
 
 // -----------------------------------------------------------------------------
