@@ -332,21 +332,21 @@ Table 6. Formal proofs.
 ============ ================================================== ============= =======
 Proof        Properties                                         Engine        Time
 ============ ================================================== ============= =======
-tq_regs_dq   descriptor queue: valid entries, ready and lowest  abc pdr       10 s
+tq_regs_dq   descriptor queue: valid entries, ready and lowest  abc pdr       7 s
              free index match a reference model, fields intact
              while an entry lives, bank references
-tq_regs      generation steps only at a picture start that      abc pdr       35 s
+tq_regs      generation steps only at a picture start that      abc pdr       18 s
              takes a pending commit, the commit is taken, no
              bank write reaches the active bank, a bank under
              commit or one in use (and the queue properties
              above, inside the register file)
-tq_pool      no buffer offered to a second owner, both luma     abc pdr       4 s
+tq_pool      no buffer offered to a second owner, both luma     abc pdr       2 s
              ports offer distinct buffers, a freed buffer is
              offered again
-tq_pre       stage-1 slots: none started twice, stage 2 takes   abc pdr       41 s
+tq_pre       stage-1 slots: none started twice, stage 2 takes   abc pdr       24 s
              them in fill order with their own queue entries,
              an abandoned slot drops the entry it started with
-tq_out       one MB at a time, retired once, after both packets k-induction,  52 s
+tq_out       one MB at a time, retired once, after both packets k-induction,  35 s
              or neither, buffers freed at retire, beat counts,  Yices, k = 3
              TLAST and headers, one marker beat on each output
              per accepted abort in order, and retire within
@@ -360,7 +360,9 @@ queue pointers and live entries, the beats of each output issued against
 those taken and held in the read stage and the skid buffer, the contents of a
 held header beat, and the handoff age against the latest time of the next
 beat, three cycles a beat. They are proved with the properties, never
-assumed, and the simulator checks them as well.
+assumed, and the simulator checks them as well. The bind of this checker names
+the state of the two-beat output buffers (the order of their entries and the
+TLAST of the second beat), so it must follow a change of those buffers.
 
 Table 7 gives what each harness assumes of the neighbouring units. Each
 assumption is asserted in simulation by the checker named.
@@ -390,8 +392,8 @@ Each harness also has a cover task that reaches its queue full, back-to-back
 hand-offs, releases and markers (depths 12 to 70 cycles), which shows that
 the assumptions leave the cases of interest open. The times in Table 6 are
 those of the last ``make formal`` run, on the RTL that includes the pruned
-policy, which took 2 minutes in all with two jobs on a machine loaded by other
-work.
+policy, which took 76 seconds in all with two jobs on a machine loaded by
+other work.
 
 8 Coverage
 ==========
