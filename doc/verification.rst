@@ -420,7 +420,7 @@ Branches         90%      95.2% (1,634 of 1,716)    ``make coverage``
 Test-plan points all 41   41 of 41                  ``make coverage``
 ================ ======== ========================= ==================
 
-The run took 9 minutes of wall time and 10 minutes of processor time with
+The run took 7.5 minutes of wall time and 10 minutes of processor time with
 two jobs, on a machine loaded by other work. The four pruned-policy runs of
 the Verilator list (``pruned_exits``, ``pruned_early``, ``pruned_mixed`` and
 ``pruned_clip_i``) failed on the ``a_i4_available`` assertion of

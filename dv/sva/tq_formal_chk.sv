@@ -775,6 +775,7 @@ module tq_out_formal_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       busy || (!rec_act && !pix_act && !rec_valid_p1 && rec_skid_count == 2'd0 &&
       pix_skid_count == 2'd0 && !mk_item && !out_dq_retire));
+
   // The skid buffers hold up to two beats, the first on the port. The bind
   // gives the buffer's own consistency and the TLAST of the second beat.
   f_out_inv_skid :
