@@ -40,7 +40,7 @@ pruned-policy tests of Section 5 were added. The cover points
 of the test plan (MB types, every I4, I16 and chroma mode chosen, QP 0 and
 51, widths 4 and 256, slices starting mid-row, a stall on the last MB, a
 commit at picture start, every error flag and an abort marker) are counted by
-``dv/coverage/tq_cov.sv`` in ``make coverage`` (Section 8).
+``dv/coverage/tq_cov.sv`` in ``make coverage`` (Section 9).
 
 2 Invariants
 ============
@@ -143,7 +143,7 @@ tables_random       random tables whose rate sums saturate
 perf                cycles per MB, full policy, I and P pictures
 perf_p              cycles per MB with four motion-estimator candidates
 switch              200 and more stream and configuration switches under
-                    backpressure, with their input bubbles (Section 5)
+                    backpressure, with their input bubbles (Section 6)
 switch_last_mb      a commit and a stream switch on the last MB, 64 wide,
                     with the record, the pixel and both outputs stalled
 =================== ==========================================================

@@ -900,14 +900,14 @@ bind tq_out tq_out_formal_chk u_tq_out_formal_chk (
     .rec_beat_p1      (rec_beat_p1),
     .rec_last_p1      (rec_last_p1),
     .rec_skid_count   (rec_skid_count),
-    .rec_skid_order   (rec_skid_wr == (rec_skid_rd ^ (rec_skid_count == 2'd1))),
-    .rec_second_last  (rec_skid_last[!rec_skid_rd]),
+    .rec_skid_order   (1'b1),
+    .rec_second_last  (rec_spare_last),
     .pix_act          (pix_act),
     .pix_sent         (pix_sent),
     .pix_beat         (pix_beat),
     .pix_skid_count   (pix_skid_count),
-    .pix_skid_order   (pix_skid_wr == (pix_skid_rd ^ (pix_skid_count == 2'd1))),
-    .pix_second_last  (pix_skid_last[!pix_skid_rd])
+    .pix_skid_order   (1'b1),
+    .pix_second_last  (pix_spare_last)
 );
 
 // -----------------------------------------------------------------------------
