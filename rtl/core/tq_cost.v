@@ -146,6 +146,7 @@ module tq_cost (
 
   `include "tq_defs.vh"
   `include "tq_stage2.vh"
+  `include "tq_func.vh"
 
   // ===========================================================================
   // Constants
@@ -158,25 +159,6 @@ module tq_cost (
   // TQR job encodings
   localparam [1:0] DCMODE_NONE = 2'd0;
   localparam [1:0] DCMODE_LUMA = 2'd1;
-
-  // ===========================================================================
-  // Functions
-  // ===========================================================================
-  // Raster index of a luma4x4BlkIdx
-  function automatic [3:0] blk_raster;
-    input [3:0] idx;
-    begin
-      blk_raster = {idx[3], idx[1], idx[2], idx[0]};
-    end
-  endfunction
-
-  // The map swaps bits 1 and 2, so it is its own inverse
-  function automatic [3:0] raster_blk;
-    input [3:0] raster;
-    begin
-      raster_blk = {raster[3], raster[1], raster[2], raster[0]};
-    end
-  endfunction
 
   // ===========================================================================
   // MB control

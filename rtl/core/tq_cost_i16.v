@@ -58,6 +58,7 @@ module tq_cost_i16 (
 
   `include "tq_defs.vh"
   `include "tq_stage2.vh"
+  `include "tq_func.vh"
 
   // ===========================================================================
   // Constants
@@ -69,63 +70,9 @@ module tq_cost_i16 (
   localparam integer SSD_W = TQ_SSD_BITS;
   localparam integer LR_FULL_W = TQ_LAMBDA_BITS + TQ_RATE_BITS;
   localparam [RATE_W-1:0] RATE_MAX = {RATE_W{1'b1}};
-  localparam [COST_W-1:0] COST_MAX = {COST_W{1'b1}};
 
   // AC bits of 16 blocks, each below 2^13, never carry past this width
   localparam integer AC_SUM_W = TQ_RATE_BITS + 4;
-
-  // ===========================================================================
-  // Functions
-  // ===========================================================================
-  // Context class from neighbor counts
-  // (counts are at most 16, so the top bit of the half sum stays zero)
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic [1:0] ctx_class;
-    input have_a;
-    input [NZ_W-1:0] count_a;
-    input have_b;
-    input [NZ_W-1:0] count_b;
-    reg [  NZ_W:0] sum;
-    reg [  NZ_W:0] half;
-    reg [NZ_W-1:0] nc;
-    begin
-      sum  = {1'b0, count_a} + {1'b0, count_b} + 1'b1;
-      half = sum >> 1;
-      case ({
-        have_a, have_b
-      })
-        2'b11:   nc = half[NZ_W-1:0];
-        2'b10:   nc = count_a;
-        2'b01:   nc = count_b;
-        default: nc = {NZ_W{1'b0}};
-      endcase
-      if (nc < 5'd2) ctx_class = 2'd0;
-      else if (nc < 5'd4) ctx_class = 2'd1;
-      else if (nc < 5'd8) ctx_class = 2'd2;
-      else ctx_class = 2'd3;
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic [RATE_W-1:0] rate_add;
-    input [RATE_W-1:0] a;
-    input [RATE_W-1:0] addend;
-    reg [RATE_W:0] sum;
-    begin
-      sum = {1'b0, a} + {1'b0, addend};
-      rate_add = sum[RATE_W] ? RATE_MAX : sum[RATE_W-1:0];
-    end
-  endfunction
-
-  function automatic [COST_W-1:0] cost_add;
-    input [COST_W-1:0] a;
-    input [COST_W-1:0] addend;
-    reg [COST_W:0] sum;
-    begin
-      sum = {1'b0, a} + {1'b0, addend};
-      cost_add = sum[COST_W] ? COST_MAX : sum[COST_W-1:0];
-    end
-  endfunction
 
   // ===========================================================================
   // I16 sequencer

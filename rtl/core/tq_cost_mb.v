@@ -82,6 +82,7 @@ module tq_cost_mb (
 
   `include "tq_defs.vh"
   `include "tq_stage2.vh"
+  `include "tq_func.vh"
 
   // ===========================================================================
   // Constants
@@ -89,28 +90,6 @@ module tq_cost_mb (
   localparam integer BLOCKS = 16;
   localparam integer NZ_W = TQ_NZ_BITS;
   localparam integer COST_W = TQ_COST_BITS;
-  localparam [COST_W-1:0] COST_MAX = {COST_W{1'b1}};
-
-  // ===========================================================================
-  // Functions
-  // ===========================================================================
-  // Raster index of a luma4x4BlkIdx
-  function automatic [3:0] blk_raster;
-    input [3:0] idx;
-    begin
-      blk_raster = {idx[3], idx[1], idx[2], idx[0]};
-    end
-  endfunction
-
-  function automatic [COST_W-1:0] cost_add;
-    input [COST_W-1:0] a;
-    input [COST_W-1:0] b;
-    reg [COST_W:0] sum;
-    begin
-      sum = {1'b0, a} + {1'b0, b};
-      cost_add = sum[COST_W] ? COST_MAX : sum[COST_W-1:0];
-    end
-  endfunction
 
   // ===========================================================================
   // MB decision

@@ -40,6 +40,7 @@ module tq_cost_prune (
 );
 
   `include "tq_defs.vh"
+  `include "tq_func.vh"
 
   // ===========================================================================
   // Constants
@@ -57,13 +58,6 @@ module tq_cost_prune (
   // ===========================================================================
   // Functions
   // ===========================================================================
-  function automatic [3:0] blk_raster;
-    input [3:0] idx;
-    begin
-      blk_raster = {idx[3], idx[1], idx[2], idx[0]};
-    end
-  endfunction
-
   function automatic [DIFF_W-1:0] abs_diff;
     input [PIX_W-1:0] a;
     input [PIX_W-1:0] b;

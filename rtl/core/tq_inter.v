@@ -93,6 +93,7 @@ module tq_inter (
 );
 
   `include "tq_defs.vh"
+  `include "tq_func.vh"
 
   // ---------------------------------------------------------------------------
   // Local sizes
@@ -230,19 +231,6 @@ module tq_inter (
   output wire [5:0] inter_p_cbp;
   output wire [TQ_MAX_CANDS*TQ_MVP_W-1:0] inter_p_mv;
   output wire [TQ_MAX_CANDS*MVD_PAIR_W-1:0] inter_p_mvd;
-
-  // ---------------------------------------------------------------------------
-  // Saturating add
-  // ---------------------------------------------------------------------------
-  function [TQ_RATE_BITS-1:0] sat_add;
-    input [TQ_RATE_BITS-1:0] a;
-    input [TQ_RATE_BITS-1:0] b;
-    reg [TQ_RATE_BITS:0] s;
-    begin
-      s = {1'b0, a} + {1'b0, b};
-      sat_add = s[TQ_RATE_BITS] ? {TQ_RATE_BITS{1'b1}} : s[TQ_RATE_BITS-1:0];
-    end
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Job list
@@ -699,11 +687,11 @@ module tq_inter (
 
       if (blk_rate_valid) begin
         ctx_nrate[blk_ctx] <= ctx_nrate[blk_ctx] + 1'b1;
-        ctx_rest[blk_ctx]  <= sat_add(ctx_rest[blk_ctx], blk_rate_rest);
+        ctx_rest[blk_ctx]  <= rate_add(ctx_rest[blk_ctx], blk_rate_rest);
       end
       if (dc_rate_valid) begin
         ctx_ndc[dcr_ctx] <= ctx_ndc[dcr_ctx] + 1'b1;
-        ctx_dcr[dcr_ctx] <= sat_add(ctx_dcr[dcr_ctx], dc_rate_bits);
+        ctx_dcr[dcr_ctx] <= rate_add(ctx_dcr[dcr_ctx], dc_rate_bits);
         ctx_dcnz[dcr_ctx][dcr_comp] <= (dc_rate_tc != {TQ_NZ_BITS{1'b0}});
       end
       if (ssd_valid) begin

@@ -59,6 +59,7 @@ module tq_inter_fin (
 );
 
   `include "tq_defs.vh"
+  `include "tq_func.vh"
 
   localparam integer BUF_W = 3;
   localparam integer POOL_BUFS = 8;
@@ -149,40 +150,6 @@ module tq_inter_fin (
   output reg [5:0] inter_p_cbp;
   output reg [TQ_MAX_CANDS*TQ_MVP_W-1:0] inter_p_mv;
   output reg [TQ_MAX_CANDS*MVD_PAIR_W-1:0] inter_p_mvd;
-
-  function [TQ_RATE_BITS-1:0] sat_add;
-    input [TQ_RATE_BITS-1:0] a;
-    input [TQ_RATE_BITS-1:0] addend;
-    reg [TQ_RATE_BITS:0] s;
-    begin
-      s = {1'b0, a} + {1'b0, addend};
-      sat_add = s[TQ_RATE_BITS] ? {TQ_RATE_BITS{1'b1}} : s[TQ_RATE_BITS-1:0];
-    end
-  endfunction
-
-  // context class from the left and top counts
-  function [1:0] ctx_class;
-    input av_a;
-    input [TQ_NZ_BITS-1:0] na;
-    input av_b;
-    input [TQ_NZ_BITS-1:0] nb;
-    reg [TQ_NZ_BITS:0] nc;
-    begin
-      if (av_a && av_b) begin
-        nc = ({1'b0, na} + {1'b0, nb} + 1'b1) >> 1;
-      end else if (av_a) begin
-        nc = {1'b0, na};
-      end else if (av_b) begin
-        nc = {1'b0, nb};
-      end else begin
-        nc = {(TQ_NZ_BITS + 1) {1'b0}};
-      end
-      if (nc < 6'd2) ctx_class = 2'd0;
-      else if (nc < 6'd4) ctx_class = 2'd1;
-      else if (nc < 6'd8) ctx_class = 2'd2;
-      else ctx_class = 2'd3;
-    end
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Token bits by context, mode bits, lambda-rate, J
@@ -319,7 +286,7 @@ module tq_inter_fin (
 
   // Every addend is non-negative, so adding the terms one at a time with saturation
   // gives the same rate as any other order.
-  wire [TQ_RATE_BITS-1:0] rate_add = token_valid_p3 ?
+  wire [TQ_RATE_BITS-1:0] rate_addend = token_valid_p3 ?
       {{(TQ_RATE_BITS - 10) {1'b0}}, token_sum_p3} : mode_rate_p1;
   wire rate_step = token_valid_p3 || (fin_st == FIN_TOKEN && fin_step_first);
   wire [TQ_COST_BITS:0] j_sum = {{(TQ_COST_BITS + 1 - TQ_SSD_BITS) {1'b0}}, job_ssd} +
@@ -464,9 +431,9 @@ module tq_inter_fin (
   // rate, lambda-rate and J
   always @(posedge clk) begin
     if (fin_st == FIN_INIT) begin
-      fin_rate_p2 <= sat_add(job_rest, job_dcr);
+      fin_rate_p2 <= rate_add(job_rest, job_dcr);
     end else if (rate_step) begin
-      fin_rate_p2 <= sat_add(fin_rate_p2, rate_add);
+      fin_rate_p2 <= rate_add(fin_rate_p2, rate_addend);
     end
     mode_rate_p1 <= mvd_rate + {{(TQ_RATE_BITS - 8) {1'b0}}, mode_bits};
     token_sum_p3 <= step_sum;

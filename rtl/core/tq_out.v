@@ -51,6 +51,7 @@ module tq_out (
 );
 
   `include "tq_defs.vh"
+  `include "tq_func.vh"
 
   localparam integer BUF_W = 3;
   localparam integer POOL_BUFS = 8;
@@ -151,14 +152,6 @@ module tq_out (
       for (s = 0; s < 16; s = s + 1) begin
         zigzag[TQ_LEV_BITS*s+:TQ_LEV_BITS] = raster[TQ_LEV_BITS*order[4*s+:4]+:TQ_LEV_BITS];
       end
-    end
-  endfunction
-
-  // raster block of luma4x4BlkIdx
-  function [3:0] blk_raster;
-    input [3:0] idx;
-    begin
-      blk_raster = {idx[3], idx[1], idx[2], idx[0]};
     end
   endfunction
 
