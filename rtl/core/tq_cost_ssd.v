@@ -35,20 +35,6 @@ module tq_cost_ssd #(
 
   genvar i;
   genvar j;
-  genvar l;
-
-  // rows left after some 3:2 levels
-  function integer csa_rows;
-    input integer rows;
-    input integer levels;
-    integer level;
-    begin
-      csa_rows = rows;
-      for (level = 0; level < levels; level = level + 1) begin
-        csa_rows = 2 * (csa_rows / 3) + csa_rows % 3;
-      end
-    end
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Stage 1: squared errors
@@ -98,54 +84,31 @@ module tq_cost_ssd #(
   localparam integer WIDTH = SUM_BITS;
   localparam integer CSA_LEVELS = 6;  // 16 rows to 2
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [(CSA_LEVELS+1)*ROWS*WIDTH-1:0] tree;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ROWS*WIDTH-1:0] tree;
+  wire [WIDTH-1:0] csa_sum;
+  wire [WIDTH-1:0] csa_carry;
 
   generate
     for (j = 0; j < ROWS; j = j + 1) begin : g_term
       assign tree[j*WIDTH+:WIDTH] = {{(WIDTH - SQ_BITS) {1'b0}}, square_p1[SQ_BITS*j+:SQ_BITS]};
     end
-
-    for (l = 0; l < CSA_LEVELS; l = l + 1) begin : g_csa_level
-      for (j = 0; j < ROWS; j = j + 1) begin : g_csa_row
-        localparam integer IN_ROWS = csa_rows(ROWS, l);
-        localparam integer GROUPS = IN_ROWS / 3;
-        localparam integer OUT_ROWS = csa_rows(ROWS, l + 1);
-        localparam integer BASE = l * ROWS;
-        wire [WIDTH-1:0] out_row;
-
-        if (j < 2 * GROUPS) begin : g_csa
-          wire [WIDTH-1:0] a = tree[(BASE+3*(j/2))*WIDTH+:WIDTH];
-          wire [WIDTH-1:0] b = tree[(BASE+3*(j/2)+1)*WIDTH+:WIDTH];
-          wire [WIDTH-1:0] c = tree[(BASE+3*(j/2)+2)*WIDTH+:WIDTH];
-
-          if (j % 2 == 0) begin : g_sum
-            assign out_row = a ^ b ^ c;
-          end else begin : g_carry
-            // the carry out of the top bit is dropped, as in the modular sum
-            /* verilator lint_off UNUSEDSIGNAL */
-            wire [WIDTH-1:0] major = (a & b) | (a & c) | (b & c);
-            /* verilator lint_on UNUSEDSIGNAL */
-
-            assign out_row = {major[WIDTH-2:0], 1'b0};
-          end
-        end else if (j < OUT_ROWS) begin : g_pass
-          assign out_row = tree[(BASE+3*GROUPS+j-2*GROUPS)*WIDTH+:WIDTH];
-        end else begin : g_zero
-          assign out_row = {WIDTH{1'b0}};
-        end
-
-        assign tree[(BASE+ROWS+j)*WIDTH+:WIDTH] = out_row;
-      end
-    end
   endgenerate
+
+  tq_csa_tree #(
+      .ROWS  (ROWS),
+      .WIDTH (WIDTH),
+      .LEVELS(CSA_LEVELS)
+  ) u_csa (
+      .rows (tree),
+      .sum  (csa_sum),
+      .carry(csa_carry)
+  );
 
   // final adder
   localparam integer ADD_W = SUM_BITS;
   localparam integer ADD_LEVELS = 5;
-  wire [ADD_W-1:0] add_a = tree[CSA_LEVELS*ROWS*WIDTH+:WIDTH];
-  wire [ADD_W-1:0] add_b = tree[(CSA_LEVELS*ROWS+1)*WIDTH+:WIDTH];
+  wire [ADD_W-1:0] add_a = csa_sum;
+  wire [ADD_W-1:0] add_b = csa_carry;
 
   wire [ADD_W-1:0] add_sum;
 

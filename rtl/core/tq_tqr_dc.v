@@ -87,20 +87,6 @@ module tq_tqr_dc (
   genvar i;
   genvar j;
   genvar k;
-  genvar l;
-
-  // rows left after some 3:2 levels
-  function integer csa_rows;
-    input integer rows;
-    input integer levels;
-    integer level;
-    begin
-      csa_rows = rows;
-      for (level = 0; level < levels; level = level + 1) begin
-        csa_rows = 2 * (csa_rows / 3) + csa_rows % 3;
-      end
-    end
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Control pipeline
@@ -300,9 +286,9 @@ module tq_tqr_dc (
       wire tneg = t[T_W-1];
       wire [MAG_W-1:0] tmag = t[MAG_W-1:0] ^ {MAG_W{tneg}};
       wire [WIDTH-1:0] wide_mf = {{(WIDTH - TQ_MF_BITS) {1'b0}}, mf0_p5};
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [(CSA_LEVELS+1)*ROWS*WIDTH-1:0] tree;
-      /* verilator lint_on UNUSEDSIGNAL */
+      wire [ROWS*WIDTH-1:0] tree;
+      wire [WIDTH-1:0] csa_sum;
+      wire [WIDTH-1:0] csa_carry;
 
       // partial products
       for (j = 0; j < MAG_W; j = j + 1) begin : g_partial
@@ -313,42 +299,19 @@ module tq_tqr_dc (
       assign tree[(MAG_W+1)*WIDTH+:WIDTH] = {{(WIDTH - ROUND_W) {1'b0}}, round_term_p5};
 
       // carry-save tree
-      for (l = 0; l < CSA_LEVELS; l = l + 1) begin : g_csa_level
-        for (j = 0; j < ROWS; j = j + 1) begin : g_csa_row
-          localparam integer IN_ROWS = csa_rows(ROWS, l);
-          localparam integer GROUPS = IN_ROWS / 3;
-          localparam integer OUT_ROWS = csa_rows(ROWS, l + 1);
-          localparam integer BASE = l * ROWS;
-          wire [WIDTH-1:0] out_row;
-
-          if (j < 2 * GROUPS) begin : g_csa
-            wire [WIDTH-1:0] a = tree[(BASE+3*(j/2))*WIDTH+:WIDTH];
-            wire [WIDTH-1:0] b = tree[(BASE+3*(j/2)+1)*WIDTH+:WIDTH];
-            wire [WIDTH-1:0] c = tree[(BASE+3*(j/2)+2)*WIDTH+:WIDTH];
-
-            if (j % 2 == 0) begin : g_sum
-              assign out_row = a ^ b ^ c;
-            end else begin : g_carry
-              // the carry out of the top bit is dropped, as in the modular sum
-              /* verilator lint_off UNUSEDSIGNAL */
-              wire [WIDTH-1:0] major = (a & b) | (a & c) | (b & c);
-              /* verilator lint_on UNUSEDSIGNAL */
-
-              assign out_row = {major[WIDTH-2:0], 1'b0};
-            end
-          end else if (j < OUT_ROWS) begin : g_pass
-            assign out_row = tree[(BASE+3*GROUPS+j-2*GROUPS)*WIDTH+:WIDTH];
-          end else begin : g_zero
-            assign out_row = {WIDTH{1'b0}};
-          end
-
-          assign tree[(BASE+ROWS+j)*WIDTH+:WIDTH] = out_row;
-        end
-      end
+      tq_csa_tree #(
+          .ROWS  (ROWS),
+          .WIDTH (WIDTH),
+          .LEVELS(CSA_LEVELS)
+      ) u_csa (
+          .rows (tree),
+          .sum  (csa_sum),
+          .carry(csa_carry)
+      );
 
       always @(posedge clk) begin
-        qsum_p6[i*QSUM_W+:QSUM_W]   <= tree[CSA_LEVELS*ROWS*WIDTH+:WIDTH];
-        qcarry_p6[i*QSUM_W+:QSUM_W] <= tree[(CSA_LEVELS*ROWS+1)*WIDTH+:WIDTH];
+        qsum_p6[i*QSUM_W+:QSUM_W]   <= csa_sum;
+        qcarry_p6[i*QSUM_W+:QSUM_W] <= csa_carry;
         tneg_p6[i]                  <= tneg;
       end
     end
@@ -537,9 +500,9 @@ module tq_tqr_dc (
       localparam integer ROWS = G_W + 1;
       localparam integer WIDTH = P_W;
       wire [G_W-1:0] g = g_p10[i*G_W+:G_W];
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [(CSA_LEVELS+1)*ROWS*WIDTH-1:0] tree;
-      /* verilator lint_on UNUSEDSIGNAL */
+      wire [ROWS*WIDTH-1:0] tree;
+      wire [WIDTH-1:0] csa_sum;
+      wire [WIDTH-1:0] csa_carry;
 
       // partial products, the +1 of the negated row in the free bit 0 of row 1
       assign tree[0+:WIDTH] = g[0] ? wide_ls : {WIDTH{1'b0}};
@@ -554,42 +517,19 @@ module tq_tqr_dc (
       assign tree[G_W*WIDTH+:WIDTH] = {{(WIDTH - DRND_W) {1'b0}}, drnd};
 
       // carry-save tree
-      for (l = 0; l < CSA_LEVELS; l = l + 1) begin : g_csa_level
-        for (j = 0; j < ROWS; j = j + 1) begin : g_csa_row
-          localparam integer IN_ROWS = csa_rows(ROWS, l);
-          localparam integer GROUPS = IN_ROWS / 3;
-          localparam integer OUT_ROWS = csa_rows(ROWS, l + 1);
-          localparam integer BASE = l * ROWS;
-          wire [WIDTH-1:0] out_row;
-
-          if (j < 2 * GROUPS) begin : g_csa
-            wire [WIDTH-1:0] a = tree[(BASE+3*(j/2))*WIDTH+:WIDTH];
-            wire [WIDTH-1:0] b = tree[(BASE+3*(j/2)+1)*WIDTH+:WIDTH];
-            wire [WIDTH-1:0] c = tree[(BASE+3*(j/2)+2)*WIDTH+:WIDTH];
-
-            if (j % 2 == 0) begin : g_sum
-              assign out_row = a ^ b ^ c;
-            end else begin : g_carry
-              // the carry out of the top bit is dropped, as in the modular sum
-              /* verilator lint_off UNUSEDSIGNAL */
-              wire [WIDTH-1:0] major = (a & b) | (a & c) | (b & c);
-              /* verilator lint_on UNUSEDSIGNAL */
-
-              assign out_row = {major[WIDTH-2:0], 1'b0};
-            end
-          end else if (j < OUT_ROWS) begin : g_pass
-            assign out_row = tree[(BASE+3*GROUPS+j-2*GROUPS)*WIDTH+:WIDTH];
-          end else begin : g_zero
-            assign out_row = {WIDTH{1'b0}};
-          end
-
-          assign tree[(BASE+ROWS+j)*WIDTH+:WIDTH] = out_row;
-        end
-      end
+      tq_csa_tree #(
+          .ROWS  (ROWS),
+          .WIDTH (WIDTH),
+          .LEVELS(CSA_LEVELS)
+      ) u_csa (
+          .rows (tree),
+          .sum  (csa_sum),
+          .carry(csa_carry)
+      );
 
       always @(posedge clk) begin
-        dsum_p11[i*P_W+:P_W]   <= tree[CSA_LEVELS*ROWS*WIDTH+:WIDTH];
-        dcarry_p11[i*P_W+:P_W] <= tree[(CSA_LEVELS*ROWS+1)*WIDTH+:WIDTH];
+        dsum_p11[i*P_W+:P_W]   <= csa_sum;
+        dcarry_p11[i*P_W+:P_W] <= csa_carry;
       end
     end
   endgenerate

@@ -46,20 +46,6 @@ module tq_tqr_inv (
   genvar i;
   genvar j;
   genvar k;
-  genvar l;
-
-  // rows left after some 3:2 levels
-  function integer csa_rows;
-    input integer rows;
-    input integer levels;
-    integer level;
-    begin
-      csa_rows = rows;
-      for (level = 0; level < levels; level = level + 1) begin
-        csa_rows = 2 * (csa_rows / 3) + csa_rows % 3;
-      end
-    end
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Delay lines
@@ -119,9 +105,9 @@ module tq_tqr_inv (
       wire [TQ_LEV_BITS-1:0] level = lev_p5[i*TQ_LEV_BITS+:TQ_LEV_BITS];
       wire [WIDTH-1:0] wide_level = {{(WIDTH - TQ_LEV_BITS) {level[TQ_LEV_BITS-1]}}, level};
       wire [TQ_LS_BITS-1:0] scale = ls_p5[i*TQ_LS_BITS+:TQ_LS_BITS];
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [(CSA_LEVELS+1)*ROWS*WIDTH-1:0] tree;
-      /* verilator lint_on UNUSEDSIGNAL */
+      wire [ROWS*WIDTH-1:0] tree;
+      wire [WIDTH-1:0] csa_sum;
+      wire [WIDTH-1:0] csa_carry;
 
       // partial products
       for (j = 0; j < TQ_LS_BITS; j = j + 1) begin : g_partial
@@ -131,42 +117,19 @@ module tq_tqr_inv (
       assign tree[TQ_LS_BITS*WIDTH+:WIDTH] = {{(WIDTH - RND_W) {1'b0}}, rnd};
 
       // carry-save tree
-      for (l = 0; l < CSA_LEVELS; l = l + 1) begin : g_csa_level
-        for (j = 0; j < ROWS; j = j + 1) begin : g_csa_row
-          localparam integer IN_ROWS = csa_rows(ROWS, l);
-          localparam integer GROUPS = IN_ROWS / 3;
-          localparam integer OUT_ROWS = csa_rows(ROWS, l + 1);
-          localparam integer BASE = l * ROWS;
-          wire [WIDTH-1:0] out_row;
-
-          if (j < 2 * GROUPS) begin : g_csa
-            wire [WIDTH-1:0] a = tree[(BASE+3*(j/2))*WIDTH+:WIDTH];
-            wire [WIDTH-1:0] b = tree[(BASE+3*(j/2)+1)*WIDTH+:WIDTH];
-            wire [WIDTH-1:0] c = tree[(BASE+3*(j/2)+2)*WIDTH+:WIDTH];
-
-            if (j % 2 == 0) begin : g_sum
-              assign out_row = a ^ b ^ c;
-            end else begin : g_carry
-              // the carry out of the top bit is dropped, as in the modular sum
-              /* verilator lint_off UNUSEDSIGNAL */
-              wire [WIDTH-1:0] major = (a & b) | (a & c) | (b & c);
-              /* verilator lint_on UNUSEDSIGNAL */
-
-              assign out_row = {major[WIDTH-2:0], 1'b0};
-            end
-          end else if (j < OUT_ROWS) begin : g_pass
-            assign out_row = tree[(BASE+3*GROUPS+j-2*GROUPS)*WIDTH+:WIDTH];
-          end else begin : g_zero
-            assign out_row = {WIDTH{1'b0}};
-          end
-
-          assign tree[(BASE+ROWS+j)*WIDTH+:WIDTH] = out_row;
-        end
-      end
+      tq_csa_tree #(
+          .ROWS  (ROWS),
+          .WIDTH (WIDTH),
+          .LEVELS(CSA_LEVELS)
+      ) u_csa (
+          .rows (tree),
+          .sum  (csa_sum),
+          .carry(csa_carry)
+      );
 
       always @(posedge clk) begin
-        sum_p6[i*DQP_W+:DQP_W]   <= tree[CSA_LEVELS*ROWS*WIDTH+:WIDTH];
-        carry_p6[i*DQP_W+:DQP_W] <= tree[(CSA_LEVELS*ROWS+1)*WIDTH+:WIDTH];
+        sum_p6[i*DQP_W+:DQP_W]   <= csa_sum;
+        carry_p6[i*DQP_W+:DQP_W] <= csa_carry;
       end
     end
   endgenerate

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +incdir+dv/model
 rtl/core/tq_add_prefix.v
+rtl/core/tq_csa_tree.v
 rtl/core/tq_tqr_fwd.v
 rtl/core/tq_tqr_inv.v
 rtl/core/tq_tqr_dc.v
