@@ -2,6 +2,7 @@
 rtl/core/tq_ram_sp.v
 rtl/core/tq_add_prefix.v
 rtl/core/tq_csa_tree.v
+rtl/core/tq_transform_pass.v
 rtl/core/tq_rst_sync.v
 rtl/core/tq_regs.v
 rtl/core/tq_regs_bank.v

@@ -86,7 +86,6 @@ module tq_tqr_dc (
 
   genvar i;
   genvar j;
-  genvar k;
 
   // ---------------------------------------------------------------------------
   // Control pipeline
@@ -186,41 +185,27 @@ module tq_tqr_dc (
   // Luma lanes are the 16 blocks by position. Chroma uses lanes 0 to 3 for
   // the 2x2 array of the component and leaves the rest at zero.
   reg  [N*HR_W-1:0] hr_p4;
+  wire [N*HR_W-1:0] hr_luma;
   wire [4*IN_W-1:0] cb_lanes = go_comp ? go_lanes[4*IN_W+:4*IN_W] : go_lanes[0+:4*IN_W];
+  wire signed [HR_W-1:0] hr_c0 = $signed({{2{cb_lanes[1*IN_W-1]}}, cb_lanes[0*IN_W+:IN_W]});
+  wire signed [HR_W-1:0] hr_c1 = $signed({{2{cb_lanes[2*IN_W-1]}}, cb_lanes[1*IN_W+:IN_W]});
+  wire signed [HR_W-1:0] hr_c2 = $signed({{2{cb_lanes[3*IN_W-1]}}, cb_lanes[2*IN_W+:IN_W]});
+  wire signed [HR_W-1:0] hr_c3 = $signed({{2{cb_lanes[4*IN_W-1]}}, cb_lanes[3*IN_W+:IN_W]});
+  wire [4*HR_W-1:0] hr_chroma = {hr_c2 - hr_c3, hr_c2 + hr_c3, hr_c0 - hr_c1, hr_c0 + hr_c1};
 
-  generate
-    for (k = 0; k < 4; k = k + 1) begin : g_hrow
-      wire signed [IN_W-1:0] a = $signed(go_lanes[(4*k+0)*IN_W+:IN_W]);
-      wire signed [IN_W-1:0] b = $signed(go_lanes[(4*k+1)*IN_W+:IN_W]);
-      wire signed [IN_W-1:0] c = $signed(go_lanes[(4*k+2)*IN_W+:IN_W]);
-      wire signed [IN_W-1:0] d = $signed(go_lanes[(4*k+3)*IN_W+:IN_W]);
-      wire signed [HR_W-1:0] s01 = $signed({{2{a[IN_W-1]}}, a} + {{2{b[IN_W-1]}}, b});
-      wire signed [HR_W-1:0] s23 = $signed({{2{c[IN_W-1]}}, c} + {{2{d[IN_W-1]}}, d});
-      wire signed [HR_W-1:0] d01 = $signed({{2{a[IN_W-1]}}, a} - {{2{b[IN_W-1]}}, b});
-      wire signed [HR_W-1:0] d23 = $signed({{2{c[IN_W-1]}}, c} - {{2{d[IN_W-1]}}, d});
-      wire [4*HR_W-1:0] luma_row = {d01 + d23, d01 - d23, s01 - s23, s01 + s23};
-      wire [4*HR_W-1:0] chroma_row;
+  tq_transform_pass #(
+      .IN_W   (IN_W),
+      .OUT_W  (HR_W),
+      .KIND   (TQ_XF_HADAMARD),
+      .COLUMNS(0)
+  ) u_hrow (
+      .x(go_lanes),
+      .y(hr_luma)
+  );
 
-      if (k == 0) begin : g_chroma
-        wire signed [IN_W-1:0] c0 = $signed(cb_lanes[0*IN_W+:IN_W]);
-        wire signed [IN_W-1:0] c1 = $signed(cb_lanes[1*IN_W+:IN_W]);
-        wire signed [IN_W-1:0] c2 = $signed(cb_lanes[2*IN_W+:IN_W]);
-        wire signed [IN_W-1:0] c3 = $signed(cb_lanes[3*IN_W+:IN_W]);
-        wire signed [HR_W-1:0] x0 = $signed({{2{c0[IN_W-1]}}, c0});
-        wire signed [HR_W-1:0] x1 = $signed({{2{c1[IN_W-1]}}, c1});
-        wire signed [HR_W-1:0] x2 = $signed({{2{c2[IN_W-1]}}, c2});
-        wire signed [HR_W-1:0] x3 = $signed({{2{c3[IN_W-1]}}, c3});
-
-        assign chroma_row = {x2 - x3, x2 + x3, x0 - x1, x0 + x1};
-      end else begin : g_none
-        assign chroma_row = {4 * HR_W{1'b0}};
-      end
-
-      always @(posedge clk) begin
-        hr_p4[4*k*HR_W+:4*HR_W] <= go_chroma ? chroma_row : luma_row;
-      end
-    end
-  endgenerate
+  always @(posedge clk) begin
+    hr_p4 <= go_chroma ? {{(12 * HR_W) {1'b0}}, hr_chroma} : hr_luma;
+  end
 
   // ---------------------------------------------------------------------------
   // Stage 5: second Hadamard pass, luma >>> 1
@@ -228,23 +213,17 @@ module tq_tqr_dc (
   reg  [ N*T_W-1:0] t_p5;
   wire [N*HC_W-1:0] hc;
 
+  tq_transform_pass #(
+      .IN_W   (HR_W),
+      .OUT_W  (HC_W),
+      .KIND   (TQ_XF_HADAMARD),
+      .COLUMNS(1)
+  ) u_hcol (
+      .x(hr_p4),
+      .y(hc)
+  );
+
   generate
-    for (k = 0; k < 4; k = k + 1) begin : g_hcol
-      wire signed [HR_W-1:0] a = $signed(hr_p4[(k+0)*HR_W+:HR_W]);
-      wire signed [HR_W-1:0] b = $signed(hr_p4[(k+4)*HR_W+:HR_W]);
-      wire signed [HR_W-1:0] c = $signed(hr_p4[(k+8)*HR_W+:HR_W]);
-      wire signed [HR_W-1:0] d = $signed(hr_p4[(k+12)*HR_W+:HR_W]);
-      wire signed [HC_W-1:0] s01 = $signed({{2{a[HR_W-1]}}, a} + {{2{b[HR_W-1]}}, b});
-      wire signed [HC_W-1:0] s23 = $signed({{2{c[HR_W-1]}}, c} + {{2{d[HR_W-1]}}, d});
-      wire signed [HC_W-1:0] d01 = $signed({{2{a[HR_W-1]}}, a} - {{2{b[HR_W-1]}}, b});
-      wire signed [HC_W-1:0] d23 = $signed({{2{c[HR_W-1]}}, c} - {{2{d[HR_W-1]}}, d});
-
-      assign hc[(k+0)*HC_W+:HC_W]  = $unsigned(s01 + s23);
-      assign hc[(k+4)*HC_W+:HC_W]  = $unsigned(s01 - s23);
-      assign hc[(k+8)*HC_W+:HC_W]  = $unsigned(d01 - d23);
-      assign hc[(k+12)*HC_W+:HC_W] = $unsigned(d01 + d23);
-    end
-
     for (i = 0; i < N; i = i + 1) begin : g_tmag
       /* verilator lint_off UNUSEDSIGNAL */
       wire signed [HC_W-1:0] luma_t = $signed(hc[i*HC_W+:HC_W]);  // bit 0 falls to >>> 1
@@ -387,36 +366,27 @@ module tq_tqr_dc (
   // ---------------------------------------------------------------------------
   // Stage 9: first inverse Hadamard pass
   // ---------------------------------------------------------------------------
-  reg [N*IR_W-1:0] ir_p9;
+  reg  [N*IR_W-1:0] ir_p9;
+  wire [N*IR_W-1:0] ir_luma;
+  wire signed [IR_W-1:0] ir_c0 = $signed({{2{lev_p8[1*TQ_LEV_BITS-1]}}, lev_p8[0*TQ_LEV_BITS+:TQ_LEV_BITS]});
+  wire signed [IR_W-1:0] ir_c1 = $signed({{2{lev_p8[2*TQ_LEV_BITS-1]}}, lev_p8[1*TQ_LEV_BITS+:TQ_LEV_BITS]});
+  wire signed [IR_W-1:0] ir_c2 = $signed({{2{lev_p8[3*TQ_LEV_BITS-1]}}, lev_p8[2*TQ_LEV_BITS+:TQ_LEV_BITS]});
+  wire signed [IR_W-1:0] ir_c3 = $signed({{2{lev_p8[4*TQ_LEV_BITS-1]}}, lev_p8[3*TQ_LEV_BITS+:TQ_LEV_BITS]});
+  wire [4*IR_W-1:0] ir_chroma = {ir_c2 - ir_c3, ir_c2 + ir_c3, ir_c0 - ir_c1, ir_c0 + ir_c1};
 
-  generate
-    for (k = 0; k < 4; k = k + 1) begin : g_irow
-      wire signed [TQ_LEV_BITS-1:0] a = $signed(lev_p8[(4*k+0)*TQ_LEV_BITS+:TQ_LEV_BITS]);
-      wire signed [TQ_LEV_BITS-1:0] b = $signed(lev_p8[(4*k+1)*TQ_LEV_BITS+:TQ_LEV_BITS]);
-      wire signed [TQ_LEV_BITS-1:0] c = $signed(lev_p8[(4*k+2)*TQ_LEV_BITS+:TQ_LEV_BITS]);
-      wire signed [TQ_LEV_BITS-1:0] d = $signed(lev_p8[(4*k+3)*TQ_LEV_BITS+:TQ_LEV_BITS]);
-      wire signed [IR_W-1:0] xa = $signed({{2{a[TQ_LEV_BITS-1]}}, a});
-      wire signed [IR_W-1:0] xb = $signed({{2{b[TQ_LEV_BITS-1]}}, b});
-      wire signed [IR_W-1:0] xc = $signed({{2{c[TQ_LEV_BITS-1]}}, c});
-      wire signed [IR_W-1:0] xd = $signed({{2{d[TQ_LEV_BITS-1]}}, d});
-      wire signed [IR_W-1:0] s01 = xa + xb;
-      wire signed [IR_W-1:0] s23 = xc + xd;
-      wire signed [IR_W-1:0] d01 = xa - xb;
-      wire signed [IR_W-1:0] d23 = xc - xd;
-      wire [4*IR_W-1:0] luma_row = {d01 + d23, d01 - d23, s01 - s23, s01 + s23};
-      wire [4*IR_W-1:0] chroma_row;
+  tq_transform_pass #(
+      .IN_W   (TQ_LEV_BITS),
+      .OUT_W  (IR_W),
+      .KIND   (TQ_XF_HADAMARD),
+      .COLUMNS(0)
+  ) u_irow (
+      .x(lev_p8),
+      .y(ir_luma)
+  );
 
-      if (k == 0) begin : g_chroma
-        assign chroma_row = {d23, s23, d01, s01};
-      end else begin : g_none
-        assign chroma_row = {4 * IR_W{1'b0}};
-      end
-
-      always @(posedge clk) begin
-        ir_p9[4*k*IR_W+:4*IR_W] <= chroma_p8 ? chroma_row : luma_row;
-      end
-    end
-  endgenerate
+  always @(posedge clk) begin
+    ir_p9 <= chroma_p8 ? {{(12 * IR_W) {1'b0}}, ir_chroma} : ir_luma;
+  end
 
   // ---------------------------------------------------------------------------
   // Stage 10: second inverse Hadamard pass, luma clip
@@ -424,23 +394,17 @@ module tq_tqr_dc (
   reg  [ N*G_W-1:0] g_p10;
   wire [N*IC_W-1:0] ic;
 
+  tq_transform_pass #(
+      .IN_W   (IR_W),
+      .OUT_W  (IC_W),
+      .KIND   (TQ_XF_HADAMARD),
+      .COLUMNS(1)
+  ) u_icol (
+      .x(ir_p9),
+      .y(ic)
+  );
+
   generate
-    for (k = 0; k < 4; k = k + 1) begin : g_icol
-      wire signed [IR_W-1:0] a = $signed(ir_p9[(k+0)*IR_W+:IR_W]);
-      wire signed [IR_W-1:0] b = $signed(ir_p9[(k+4)*IR_W+:IR_W]);
-      wire signed [IR_W-1:0] c = $signed(ir_p9[(k+8)*IR_W+:IR_W]);
-      wire signed [IR_W-1:0] d = $signed(ir_p9[(k+12)*IR_W+:IR_W]);
-      wire signed [IC_W-1:0] s01 = $signed({{2{a[IR_W-1]}}, a} + {{2{b[IR_W-1]}}, b});
-      wire signed [IC_W-1:0] s23 = $signed({{2{c[IR_W-1]}}, c} + {{2{d[IR_W-1]}}, d});
-      wire signed [IC_W-1:0] d01 = $signed({{2{a[IR_W-1]}}, a} - {{2{b[IR_W-1]}}, b});
-      wire signed [IC_W-1:0] d23 = $signed({{2{c[IR_W-1]}}, c} - {{2{d[IR_W-1]}}, d});
-
-      assign ic[(k+0)*IC_W+:IC_W]  = $unsigned(s01 + s23);
-      assign ic[(k+4)*IC_W+:IC_W]  = $unsigned(s01 - s23);
-      assign ic[(k+8)*IC_W+:IC_W]  = $unsigned(d01 - d23);
-      assign ic[(k+12)*IC_W+:IC_W] = $unsigned(d01 + d23);
-    end
-
     for (i = 0; i < N; i = i + 1) begin : g_gclip
       wire signed [IC_W-1:0] luma_g = $signed(ic[i*IC_W+:IC_W]);
       wire signed [G_W-1:0] luma_clip = $signed(

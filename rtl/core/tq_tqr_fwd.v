@@ -61,7 +61,6 @@ module tq_tqr_fwd (
 
   genvar i;
   genvar j;
-  genvar k;
 
   // ---------------------------------------------------------------------------
   // Delay lines
@@ -136,27 +135,22 @@ module tq_tqr_fwd (
   // ---------------------------------------------------------------------------
   // Stage 2: forward row transform
   // ---------------------------------------------------------------------------
-  reg [N*ROW_W-1:0] row_p2;
+  reg  [N*ROW_W-1:0] row_p2;
+  wire [N*ROW_W-1:0] row;
 
-  generate
-    for (k = 0; k < 4; k = k + 1) begin : g_row
-      wire signed [RES_W-1:0] a = $signed(res_p1[(4*k+0)*RES_W+:RES_W]);
-      wire signed [RES_W-1:0] b = $signed(res_p1[(4*k+1)*RES_W+:RES_W]);
-      wire signed [RES_W-1:0] c = $signed(res_p1[(4*k+2)*RES_W+:RES_W]);
-      wire signed [RES_W-1:0] d = $signed(res_p1[(4*k+3)*RES_W+:RES_W]);
-      wire signed [ROW_W-1:0] sum03 = $signed({{3{a[RES_W-1]}}, a} + {{3{d[RES_W-1]}}, d});
-      wire signed [ROW_W-1:0] sum12 = $signed({{3{b[RES_W-1]}}, b} + {{3{c[RES_W-1]}}, c});
-      wire signed [ROW_W-1:0] dif03 = $signed({{3{a[RES_W-1]}}, a} - {{3{d[RES_W-1]}}, d});
-      wire signed [ROW_W-1:0] dif12 = $signed({{3{b[RES_W-1]}}, b} - {{3{c[RES_W-1]}}, c});
+  tq_transform_pass #(
+      .IN_W   (RES_W),
+      .OUT_W  (ROW_W),
+      .KIND   (TQ_XF_FORWARD),
+      .COLUMNS(0)
+  ) u_row (
+      .x(res_p1),
+      .y(row)
+  );
 
-      always @(posedge clk) begin
-        row_p2[(4*k+0)*ROW_W+:ROW_W] <= $unsigned(sum03 + sum12);
-        row_p2[(4*k+1)*ROW_W+:ROW_W] <= $unsigned((dif03 <<< 1) + dif12);
-        row_p2[(4*k+2)*ROW_W+:ROW_W] <= $unsigned(sum03 - sum12);
-        row_p2[(4*k+3)*ROW_W+:ROW_W] <= $unsigned(dif03 - (dif12 <<< 1));
-      end
-    end
-  endgenerate
+  always @(posedge clk) begin
+    row_p2 <= row;
+  end
 
   // ---------------------------------------------------------------------------
   // Stage 3: forward column transform and ones' complement
@@ -168,23 +162,17 @@ module tq_tqr_fwd (
   reg  [   DC_W-1:0] w0_p3_q;
   wire [N*COL_W-1:0] coef;
 
+  tq_transform_pass #(
+      .IN_W   (ROW_W),
+      .OUT_W  (COL_W),
+      .KIND   (TQ_XF_FORWARD),
+      .COLUMNS(1)
+  ) u_col (
+      .x(row_p2),
+      .y(coef)
+  );
+
   generate
-    for (k = 0; k < 4; k = k + 1) begin : g_col
-      wire signed [ROW_W-1:0] a = $signed(row_p2[(k+0)*ROW_W+:ROW_W]);
-      wire signed [ROW_W-1:0] b = $signed(row_p2[(k+4)*ROW_W+:ROW_W]);
-      wire signed [ROW_W-1:0] c = $signed(row_p2[(k+8)*ROW_W+:ROW_W]);
-      wire signed [ROW_W-1:0] d = $signed(row_p2[(k+12)*ROW_W+:ROW_W]);
-      wire signed [COL_W-1:0] sum03 = $signed({{3{a[ROW_W-1]}}, a} + {{3{d[ROW_W-1]}}, d});
-      wire signed [COL_W-1:0] sum12 = $signed({{3{b[ROW_W-1]}}, b} + {{3{c[ROW_W-1]}}, c});
-      wire signed [COL_W-1:0] dif03 = $signed({{3{a[ROW_W-1]}}, a} - {{3{d[ROW_W-1]}}, d});
-      wire signed [COL_W-1:0] dif12 = $signed({{3{b[ROW_W-1]}}, b} - {{3{c[ROW_W-1]}}, c});
-
-      assign coef[(k+0)*COL_W+:COL_W]  = $unsigned(sum03 + sum12);
-      assign coef[(k+4)*COL_W+:COL_W]  = $unsigned((dif03 <<< 1) + dif12);
-      assign coef[(k+8)*COL_W+:COL_W]  = $unsigned(sum03 - sum12);
-      assign coef[(k+12)*COL_W+:COL_W] = $unsigned(dif03 - (dif12 <<< 1));
-    end
-
     for (i = 0; i < N; i = i + 1) begin : g_ones
       wire [COL_W-1:0] w = coef[i*COL_W+:COL_W];
       wire [MAG_W-1:0] flipped = w[MAG_W-1:0] ^ {MAG_W{w[COL_W-1]}};

@@ -45,7 +45,6 @@ module tq_tqr_inv (
 
   genvar i;
   genvar j;
-  genvar k;
 
   // ---------------------------------------------------------------------------
   // Delay lines
@@ -236,60 +235,42 @@ module tq_tqr_inv (
     end
   endgenerate
 
-  reg [N*ROW_W-1:0] row_p8;
+  reg  [N*ROW_W-1:0] row_p8;
+  wire [N*ROW_W-1:0] row;
 
-  generate
-    for (k = 0; k < 4; k = k + 1) begin : g_row
-      wire signed [COEF_W-1:0] d0 = $signed(coef[(4*k+0)*COEF_W+:COEF_W]);
-      wire signed [COEF_W-1:0] d1 = $signed(coef[(4*k+1)*COEF_W+:COEF_W]);
-      wire signed [COEF_W-1:0] d2 = $signed(coef[(4*k+2)*COEF_W+:COEF_W]);
-      wire signed [COEF_W-1:0] d3 = $signed(coef[(4*k+3)*COEF_W+:COEF_W]);
-      wire signed [ ROW_W-1:0] x0 = $signed({{2{d0[COEF_W-1]}}, d0});
-      wire signed [ ROW_W-1:0] x1 = $signed({{2{d1[COEF_W-1]}}, d1});
-      wire signed [ ROW_W-1:0] x2 = $signed({{2{d2[COEF_W-1]}}, d2});
-      wire signed [ ROW_W-1:0] x3 = $signed({{2{d3[COEF_W-1]}}, d3});
-      wire signed [ ROW_W-1:0] e = x0 + x2;
-      wire signed [ ROW_W-1:0] f = x0 - x2;
-      wire signed [ ROW_W-1:0] g = (x1 >>> 1) - x3;
-      wire signed [ ROW_W-1:0] h = x1 + (x3 >>> 1);
+  tq_transform_pass #(
+      .IN_W   (COEF_W),
+      .OUT_W  (ROW_W),
+      .KIND   (TQ_XF_INVERSE),
+      .COLUMNS(0)
+  ) u_row (
+      .x(coef),
+      .y(row)
+  );
 
-      always @(posedge clk) begin
-        row_p8[(4*k+0)*ROW_W+:ROW_W] <= $unsigned(e + h);
-        row_p8[(4*k+1)*ROW_W+:ROW_W] <= $unsigned(f + g);
-        row_p8[(4*k+2)*ROW_W+:ROW_W] <= $unsigned(f - g);
-        row_p8[(4*k+3)*ROW_W+:ROW_W] <= $unsigned(e - h);
-      end
-    end
-  endgenerate
+  always @(posedge clk) begin
+    row_p8 <= row;
+  end
 
   // ---------------------------------------------------------------------------
   // Stage 9: inverse column transform
   // ---------------------------------------------------------------------------
-  reg [N*COL_W-1:0] col_p9;
+  reg  [N*COL_W-1:0] col_p9;
+  wire [N*COL_W-1:0] col;
 
-  generate
-    for (k = 0; k < 4; k = k + 1) begin : g_col
-      wire signed [ROW_W-1:0] d0 = $signed(row_p8[(k+0)*ROW_W+:ROW_W]);
-      wire signed [ROW_W-1:0] d1 = $signed(row_p8[(k+4)*ROW_W+:ROW_W]);
-      wire signed [ROW_W-1:0] d2 = $signed(row_p8[(k+8)*ROW_W+:ROW_W]);
-      wire signed [ROW_W-1:0] d3 = $signed(row_p8[(k+12)*ROW_W+:ROW_W]);
-      wire signed [COL_W-1:0] x0 = $signed({{2{d0[ROW_W-1]}}, d0});
-      wire signed [COL_W-1:0] x1 = $signed({{2{d1[ROW_W-1]}}, d1});
-      wire signed [COL_W-1:0] x2 = $signed({{2{d2[ROW_W-1]}}, d2});
-      wire signed [COL_W-1:0] x3 = $signed({{2{d3[ROW_W-1]}}, d3});
-      wire signed [COL_W-1:0] e = x0 + x2;
-      wire signed [COL_W-1:0] f = x0 - x2;
-      wire signed [COL_W-1:0] g = (x1 >>> 1) - x3;
-      wire signed [COL_W-1:0] h = x1 + (x3 >>> 1);
+  tq_transform_pass #(
+      .IN_W   (ROW_W),
+      .OUT_W  (COL_W),
+      .KIND   (TQ_XF_INVERSE),
+      .COLUMNS(1)
+  ) u_col (
+      .x(row_p8),
+      .y(col)
+  );
 
-      always @(posedge clk) begin
-        col_p9[(k+0)*COL_W+:COL_W]  <= $unsigned(e + h);
-        col_p9[(k+4)*COL_W+:COL_W]  <= $unsigned(f + g);
-        col_p9[(k+8)*COL_W+:COL_W]  <= $unsigned(f - g);
-        col_p9[(k+12)*COL_W+:COL_W] <= $unsigned(e - h);
-      end
-    end
-  endgenerate
+  always @(posedge clk) begin
+    col_p9 <= col;
+  end
 
   // ---------------------------------------------------------------------------
   // Stage 10: residual rounding, prediction and clip

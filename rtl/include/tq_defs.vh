@@ -179,6 +179,11 @@ localparam integer TQ_LIST_INTER_CB = 4;
 localparam integer TQ_LIST_INTER_CR = 5;
 localparam integer TQ_LISTS         = 6;
 
+// 4-point transform kinds
+localparam integer TQ_XF_FORWARD    = 0;
+localparam integer TQ_XF_INVERSE    = 1;
+localparam integer TQ_XF_HADAMARD   = 2;
+
 // -----------------------------------------------------------------------------
 // Register map (byte addresses)
 // -----------------------------------------------------------------------------

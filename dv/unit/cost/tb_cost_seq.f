@@ -2,6 +2,7 @@
 +incdir+dv/model
 rtl/core/tq_add_prefix.v
 rtl/core/tq_csa_tree.v
+rtl/core/tq_transform_pass.v
 rtl/core/tq_ipred_dc.v
 rtl/core/tq_ipred_i4.v
 rtl/core/tq_ipred_plane.v
