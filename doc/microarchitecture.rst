@@ -14,7 +14,8 @@ stage 3 sends MB n-1. Table 1 lists the units. Every module carries the
 prefix ``tq_``, every signal leaving a unit carries the unit's prefix (for
 example ``pre_``, ``cost_``), and a pipeline register of a datapath carries
 the suffix ``_pN`` of its stage. Shared widths and encodings live in
-``rtl/include/tq_defs.vh``.
+``rtl/include/tq_defs.vh``, and functions used by several units (block index,
+context class, saturating adds) in ``rtl/include/tq_func.vh``.
 
 Table 1. Units.
 
@@ -58,6 +59,13 @@ Top           tq_top         all   ports, reset synchronizer, wiring
 Wrappers      tq_ram_sp      -     one-port RAM wrapper
               tq_rst_sync    -     reset synchronizer
 ============= ============== ===== =========================================
+
+The TQR and cost units share three combinational arithmetic modules:
+``tq_add_prefix`` (parallel-prefix adder), ``tq_csa_tree`` (carry-save
+reduction of the partial products to a sum and a carry word) and
+``tq_transform_pass`` (one 4-point forward, inverse or Hadamard pass over the
+rows or the columns of a block). They hold no registers, so every pipeline
+register stays in the unit that instantiates them.
 
 2 Stage 1
 =========
