@@ -184,7 +184,7 @@ module tq_tqr_dc (
   // ---------------------------------------------------------------------------
   // Luma lanes are the 16 blocks by position. Chroma uses lanes 0 to 3 for
   // the 2x2 array of the component and leaves the rest at zero.
-  reg  [N*HR_W-1:0] hr_p4;
+  reg [N*HR_W-1:0] hr_p4;
   wire [N*HR_W-1:0] hr_luma;
   wire [4*IN_W-1:0] cb_lanes = go_comp ? go_lanes[4*IN_W+:4*IN_W] : go_lanes[0+:4*IN_W];
   wire signed [HR_W-1:0] hr_c0 = $signed({{2{cb_lanes[1*IN_W-1]}}, cb_lanes[0*IN_W+:IN_W]});
@@ -366,12 +366,20 @@ module tq_tqr_dc (
   // ---------------------------------------------------------------------------
   // Stage 9: first inverse Hadamard pass
   // ---------------------------------------------------------------------------
-  reg  [N*IR_W-1:0] ir_p9;
+  reg [N*IR_W-1:0] ir_p9;
   wire [N*IR_W-1:0] ir_luma;
-  wire signed [IR_W-1:0] ir_c0 = $signed({{2{lev_p8[1*TQ_LEV_BITS-1]}}, lev_p8[0*TQ_LEV_BITS+:TQ_LEV_BITS]});
-  wire signed [IR_W-1:0] ir_c1 = $signed({{2{lev_p8[2*TQ_LEV_BITS-1]}}, lev_p8[1*TQ_LEV_BITS+:TQ_LEV_BITS]});
-  wire signed [IR_W-1:0] ir_c2 = $signed({{2{lev_p8[3*TQ_LEV_BITS-1]}}, lev_p8[2*TQ_LEV_BITS+:TQ_LEV_BITS]});
-  wire signed [IR_W-1:0] ir_c3 = $signed({{2{lev_p8[4*TQ_LEV_BITS-1]}}, lev_p8[3*TQ_LEV_BITS+:TQ_LEV_BITS]});
+  wire signed [IR_W-1:0] ir_c0 = $signed(
+      {{2{lev_p8[1*TQ_LEV_BITS-1]}}, lev_p8[0*TQ_LEV_BITS+:TQ_LEV_BITS]}
+  );
+  wire signed [IR_W-1:0] ir_c1 = $signed(
+      {{2{lev_p8[2*TQ_LEV_BITS-1]}}, lev_p8[1*TQ_LEV_BITS+:TQ_LEV_BITS]}
+  );
+  wire signed [IR_W-1:0] ir_c2 = $signed(
+      {{2{lev_p8[3*TQ_LEV_BITS-1]}}, lev_p8[2*TQ_LEV_BITS+:TQ_LEV_BITS]}
+  );
+  wire signed [IR_W-1:0] ir_c3 = $signed(
+      {{2{lev_p8[4*TQ_LEV_BITS-1]}}, lev_p8[3*TQ_LEV_BITS+:TQ_LEV_BITS]}
+  );
   wire [4*IR_W-1:0] ir_chroma = {ir_c2 - ir_c3, ir_c2 + ir_c3, ir_c0 - ir_c1, ir_c0 + ir_c1};
 
   tq_transform_pass #(

@@ -8,7 +8,7 @@ module tq_transform_pass #(
     parameter integer KIND    = 0,
     parameter integer COLUMNS = 0
 ) (
-    input  wire [16*IN_W-1:0]  x,
+    input  wire [ 16*IN_W-1:0] x,
     output wire [16*OUT_W-1:0] y
 );
 
