@@ -86,21 +86,6 @@ module tq_tqr_dc (
 
   genvar i;
   genvar j;
-  genvar k;
-  genvar l;
-
-  // rows left after some 3:2 levels
-  function integer csa_rows;
-    input integer rows;
-    input integer levels;
-    integer level;
-    begin
-      csa_rows = rows;
-      for (level = 0; level < levels; level = level + 1) begin
-        csa_rows = 2 * (csa_rows / 3) + csa_rows % 3;
-      end
-    end
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Control pipeline
@@ -199,42 +184,28 @@ module tq_tqr_dc (
   // ---------------------------------------------------------------------------
   // Luma lanes are the 16 blocks by position. Chroma uses lanes 0 to 3 for
   // the 2x2 array of the component and leaves the rest at zero.
-  reg  [N*HR_W-1:0] hr_p4;
+  reg [N*HR_W-1:0] hr_p4;
+  wire [N*HR_W-1:0] hr_luma;
   wire [4*IN_W-1:0] cb_lanes = go_comp ? go_lanes[4*IN_W+:4*IN_W] : go_lanes[0+:4*IN_W];
+  wire signed [HR_W-1:0] hr_c0 = $signed({{2{cb_lanes[1*IN_W-1]}}, cb_lanes[0*IN_W+:IN_W]});
+  wire signed [HR_W-1:0] hr_c1 = $signed({{2{cb_lanes[2*IN_W-1]}}, cb_lanes[1*IN_W+:IN_W]});
+  wire signed [HR_W-1:0] hr_c2 = $signed({{2{cb_lanes[3*IN_W-1]}}, cb_lanes[2*IN_W+:IN_W]});
+  wire signed [HR_W-1:0] hr_c3 = $signed({{2{cb_lanes[4*IN_W-1]}}, cb_lanes[3*IN_W+:IN_W]});
+  wire [4*HR_W-1:0] hr_chroma = {hr_c2 - hr_c3, hr_c2 + hr_c3, hr_c0 - hr_c1, hr_c0 + hr_c1};
 
-  generate
-    for (k = 0; k < 4; k = k + 1) begin : g_hrow
-      wire signed [IN_W-1:0] a = $signed(go_lanes[(4*k+0)*IN_W+:IN_W]);
-      wire signed [IN_W-1:0] b = $signed(go_lanes[(4*k+1)*IN_W+:IN_W]);
-      wire signed [IN_W-1:0] c = $signed(go_lanes[(4*k+2)*IN_W+:IN_W]);
-      wire signed [IN_W-1:0] d = $signed(go_lanes[(4*k+3)*IN_W+:IN_W]);
-      wire signed [HR_W-1:0] s01 = $signed({{2{a[IN_W-1]}}, a} + {{2{b[IN_W-1]}}, b});
-      wire signed [HR_W-1:0] s23 = $signed({{2{c[IN_W-1]}}, c} + {{2{d[IN_W-1]}}, d});
-      wire signed [HR_W-1:0] d01 = $signed({{2{a[IN_W-1]}}, a} - {{2{b[IN_W-1]}}, b});
-      wire signed [HR_W-1:0] d23 = $signed({{2{c[IN_W-1]}}, c} - {{2{d[IN_W-1]}}, d});
-      wire [4*HR_W-1:0] luma_row = {d01 + d23, d01 - d23, s01 - s23, s01 + s23};
-      wire [4*HR_W-1:0] chroma_row;
+  tq_transform_pass #(
+      .IN_W   (IN_W),
+      .OUT_W  (HR_W),
+      .KIND   (TQ_XF_HADAMARD),
+      .COLUMNS(0)
+  ) u_hrow (
+      .x(go_lanes),
+      .y(hr_luma)
+  );
 
-      if (k == 0) begin : g_chroma
-        wire signed [IN_W-1:0] c0 = $signed(cb_lanes[0*IN_W+:IN_W]);
-        wire signed [IN_W-1:0] c1 = $signed(cb_lanes[1*IN_W+:IN_W]);
-        wire signed [IN_W-1:0] c2 = $signed(cb_lanes[2*IN_W+:IN_W]);
-        wire signed [IN_W-1:0] c3 = $signed(cb_lanes[3*IN_W+:IN_W]);
-        wire signed [HR_W-1:0] x0 = $signed({{2{c0[IN_W-1]}}, c0});
-        wire signed [HR_W-1:0] x1 = $signed({{2{c1[IN_W-1]}}, c1});
-        wire signed [HR_W-1:0] x2 = $signed({{2{c2[IN_W-1]}}, c2});
-        wire signed [HR_W-1:0] x3 = $signed({{2{c3[IN_W-1]}}, c3});
-
-        assign chroma_row = {x2 - x3, x2 + x3, x0 - x1, x0 + x1};
-      end else begin : g_none
-        assign chroma_row = {4 * HR_W{1'b0}};
-      end
-
-      always @(posedge clk) begin
-        hr_p4[4*k*HR_W+:4*HR_W] <= go_chroma ? chroma_row : luma_row;
-      end
-    end
-  endgenerate
+  always @(posedge clk) begin
+    hr_p4 <= go_chroma ? {{(12 * HR_W) {1'b0}}, hr_chroma} : hr_luma;
+  end
 
   // ---------------------------------------------------------------------------
   // Stage 5: second Hadamard pass, luma >>> 1
@@ -242,23 +213,17 @@ module tq_tqr_dc (
   reg  [ N*T_W-1:0] t_p5;
   wire [N*HC_W-1:0] hc;
 
+  tq_transform_pass #(
+      .IN_W   (HR_W),
+      .OUT_W  (HC_W),
+      .KIND   (TQ_XF_HADAMARD),
+      .COLUMNS(1)
+  ) u_hcol (
+      .x(hr_p4),
+      .y(hc)
+  );
+
   generate
-    for (k = 0; k < 4; k = k + 1) begin : g_hcol
-      wire signed [HR_W-1:0] a = $signed(hr_p4[(k+0)*HR_W+:HR_W]);
-      wire signed [HR_W-1:0] b = $signed(hr_p4[(k+4)*HR_W+:HR_W]);
-      wire signed [HR_W-1:0] c = $signed(hr_p4[(k+8)*HR_W+:HR_W]);
-      wire signed [HR_W-1:0] d = $signed(hr_p4[(k+12)*HR_W+:HR_W]);
-      wire signed [HC_W-1:0] s01 = $signed({{2{a[HR_W-1]}}, a} + {{2{b[HR_W-1]}}, b});
-      wire signed [HC_W-1:0] s23 = $signed({{2{c[HR_W-1]}}, c} + {{2{d[HR_W-1]}}, d});
-      wire signed [HC_W-1:0] d01 = $signed({{2{a[HR_W-1]}}, a} - {{2{b[HR_W-1]}}, b});
-      wire signed [HC_W-1:0] d23 = $signed({{2{c[HR_W-1]}}, c} - {{2{d[HR_W-1]}}, d});
-
-      assign hc[(k+0)*HC_W+:HC_W]  = $unsigned(s01 + s23);
-      assign hc[(k+4)*HC_W+:HC_W]  = $unsigned(s01 - s23);
-      assign hc[(k+8)*HC_W+:HC_W]  = $unsigned(d01 - d23);
-      assign hc[(k+12)*HC_W+:HC_W] = $unsigned(d01 + d23);
-    end
-
     for (i = 0; i < N; i = i + 1) begin : g_tmag
       /* verilator lint_off UNUSEDSIGNAL */
       wire signed [HC_W-1:0] luma_t = $signed(hc[i*HC_W+:HC_W]);  // bit 0 falls to >>> 1
@@ -300,9 +265,9 @@ module tq_tqr_dc (
       wire tneg = t[T_W-1];
       wire [MAG_W-1:0] tmag = t[MAG_W-1:0] ^ {MAG_W{tneg}};
       wire [WIDTH-1:0] wide_mf = {{(WIDTH - TQ_MF_BITS) {1'b0}}, mf0_p5};
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [(CSA_LEVELS+1)*ROWS*WIDTH-1:0] tree;
-      /* verilator lint_on UNUSEDSIGNAL */
+      wire [ROWS*WIDTH-1:0] tree;
+      wire [WIDTH-1:0] csa_sum;
+      wire [WIDTH-1:0] csa_carry;
 
       // partial products
       for (j = 0; j < MAG_W; j = j + 1) begin : g_partial
@@ -313,42 +278,19 @@ module tq_tqr_dc (
       assign tree[(MAG_W+1)*WIDTH+:WIDTH] = {{(WIDTH - ROUND_W) {1'b0}}, round_term_p5};
 
       // carry-save tree
-      for (l = 0; l < CSA_LEVELS; l = l + 1) begin : g_csa_level
-        for (j = 0; j < ROWS; j = j + 1) begin : g_csa_row
-          localparam integer IN_ROWS = csa_rows(ROWS, l);
-          localparam integer GROUPS = IN_ROWS / 3;
-          localparam integer OUT_ROWS = csa_rows(ROWS, l + 1);
-          localparam integer BASE = l * ROWS;
-          wire [WIDTH-1:0] out_row;
-
-          if (j < 2 * GROUPS) begin : g_csa
-            wire [WIDTH-1:0] a = tree[(BASE+3*(j/2))*WIDTH+:WIDTH];
-            wire [WIDTH-1:0] b = tree[(BASE+3*(j/2)+1)*WIDTH+:WIDTH];
-            wire [WIDTH-1:0] c = tree[(BASE+3*(j/2)+2)*WIDTH+:WIDTH];
-
-            if (j % 2 == 0) begin : g_sum
-              assign out_row = a ^ b ^ c;
-            end else begin : g_carry
-              // the carry out of the top bit is dropped, as in the modular sum
-              /* verilator lint_off UNUSEDSIGNAL */
-              wire [WIDTH-1:0] major = (a & b) | (a & c) | (b & c);
-              /* verilator lint_on UNUSEDSIGNAL */
-
-              assign out_row = {major[WIDTH-2:0], 1'b0};
-            end
-          end else if (j < OUT_ROWS) begin : g_pass
-            assign out_row = tree[(BASE+3*GROUPS+j-2*GROUPS)*WIDTH+:WIDTH];
-          end else begin : g_zero
-            assign out_row = {WIDTH{1'b0}};
-          end
-
-          assign tree[(BASE+ROWS+j)*WIDTH+:WIDTH] = out_row;
-        end
-      end
+      tq_csa_tree #(
+          .ROWS  (ROWS),
+          .WIDTH (WIDTH),
+          .LEVELS(CSA_LEVELS)
+      ) u_csa (
+          .rows (tree),
+          .sum  (csa_sum),
+          .carry(csa_carry)
+      );
 
       always @(posedge clk) begin
-        qsum_p6[i*QSUM_W+:QSUM_W]   <= tree[CSA_LEVELS*ROWS*WIDTH+:WIDTH];
-        qcarry_p6[i*QSUM_W+:QSUM_W] <= tree[(CSA_LEVELS*ROWS+1)*WIDTH+:WIDTH];
+        qsum_p6[i*QSUM_W+:QSUM_W]   <= csa_sum;
+        qcarry_p6[i*QSUM_W+:QSUM_W] <= csa_carry;
         tneg_p6[i]                  <= tneg;
       end
     end
@@ -425,35 +367,34 @@ module tq_tqr_dc (
   // Stage 9: first inverse Hadamard pass
   // ---------------------------------------------------------------------------
   reg [N*IR_W-1:0] ir_p9;
+  wire [N*IR_W-1:0] ir_luma;
+  wire signed [IR_W-1:0] ir_c0 = $signed(
+      {{2{lev_p8[1*TQ_LEV_BITS-1]}}, lev_p8[0*TQ_LEV_BITS+:TQ_LEV_BITS]}
+  );
+  wire signed [IR_W-1:0] ir_c1 = $signed(
+      {{2{lev_p8[2*TQ_LEV_BITS-1]}}, lev_p8[1*TQ_LEV_BITS+:TQ_LEV_BITS]}
+  );
+  wire signed [IR_W-1:0] ir_c2 = $signed(
+      {{2{lev_p8[3*TQ_LEV_BITS-1]}}, lev_p8[2*TQ_LEV_BITS+:TQ_LEV_BITS]}
+  );
+  wire signed [IR_W-1:0] ir_c3 = $signed(
+      {{2{lev_p8[4*TQ_LEV_BITS-1]}}, lev_p8[3*TQ_LEV_BITS+:TQ_LEV_BITS]}
+  );
+  wire [4*IR_W-1:0] ir_chroma = {ir_c2 - ir_c3, ir_c2 + ir_c3, ir_c0 - ir_c1, ir_c0 + ir_c1};
 
-  generate
-    for (k = 0; k < 4; k = k + 1) begin : g_irow
-      wire signed [TQ_LEV_BITS-1:0] a = $signed(lev_p8[(4*k+0)*TQ_LEV_BITS+:TQ_LEV_BITS]);
-      wire signed [TQ_LEV_BITS-1:0] b = $signed(lev_p8[(4*k+1)*TQ_LEV_BITS+:TQ_LEV_BITS]);
-      wire signed [TQ_LEV_BITS-1:0] c = $signed(lev_p8[(4*k+2)*TQ_LEV_BITS+:TQ_LEV_BITS]);
-      wire signed [TQ_LEV_BITS-1:0] d = $signed(lev_p8[(4*k+3)*TQ_LEV_BITS+:TQ_LEV_BITS]);
-      wire signed [IR_W-1:0] xa = $signed({{2{a[TQ_LEV_BITS-1]}}, a});
-      wire signed [IR_W-1:0] xb = $signed({{2{b[TQ_LEV_BITS-1]}}, b});
-      wire signed [IR_W-1:0] xc = $signed({{2{c[TQ_LEV_BITS-1]}}, c});
-      wire signed [IR_W-1:0] xd = $signed({{2{d[TQ_LEV_BITS-1]}}, d});
-      wire signed [IR_W-1:0] s01 = xa + xb;
-      wire signed [IR_W-1:0] s23 = xc + xd;
-      wire signed [IR_W-1:0] d01 = xa - xb;
-      wire signed [IR_W-1:0] d23 = xc - xd;
-      wire [4*IR_W-1:0] luma_row = {d01 + d23, d01 - d23, s01 - s23, s01 + s23};
-      wire [4*IR_W-1:0] chroma_row;
+  tq_transform_pass #(
+      .IN_W   (TQ_LEV_BITS),
+      .OUT_W  (IR_W),
+      .KIND   (TQ_XF_HADAMARD),
+      .COLUMNS(0)
+  ) u_irow (
+      .x(lev_p8),
+      .y(ir_luma)
+  );
 
-      if (k == 0) begin : g_chroma
-        assign chroma_row = {d23, s23, d01, s01};
-      end else begin : g_none
-        assign chroma_row = {4 * IR_W{1'b0}};
-      end
-
-      always @(posedge clk) begin
-        ir_p9[4*k*IR_W+:4*IR_W] <= chroma_p8 ? chroma_row : luma_row;
-      end
-    end
-  endgenerate
+  always @(posedge clk) begin
+    ir_p9 <= chroma_p8 ? {{(12 * IR_W) {1'b0}}, ir_chroma} : ir_luma;
+  end
 
   // ---------------------------------------------------------------------------
   // Stage 10: second inverse Hadamard pass, luma clip
@@ -461,23 +402,17 @@ module tq_tqr_dc (
   reg  [ N*G_W-1:0] g_p10;
   wire [N*IC_W-1:0] ic;
 
+  tq_transform_pass #(
+      .IN_W   (IR_W),
+      .OUT_W  (IC_W),
+      .KIND   (TQ_XF_HADAMARD),
+      .COLUMNS(1)
+  ) u_icol (
+      .x(ir_p9),
+      .y(ic)
+  );
+
   generate
-    for (k = 0; k < 4; k = k + 1) begin : g_icol
-      wire signed [IR_W-1:0] a = $signed(ir_p9[(k+0)*IR_W+:IR_W]);
-      wire signed [IR_W-1:0] b = $signed(ir_p9[(k+4)*IR_W+:IR_W]);
-      wire signed [IR_W-1:0] c = $signed(ir_p9[(k+8)*IR_W+:IR_W]);
-      wire signed [IR_W-1:0] d = $signed(ir_p9[(k+12)*IR_W+:IR_W]);
-      wire signed [IC_W-1:0] s01 = $signed({{2{a[IR_W-1]}}, a} + {{2{b[IR_W-1]}}, b});
-      wire signed [IC_W-1:0] s23 = $signed({{2{c[IR_W-1]}}, c} + {{2{d[IR_W-1]}}, d});
-      wire signed [IC_W-1:0] d01 = $signed({{2{a[IR_W-1]}}, a} - {{2{b[IR_W-1]}}, b});
-      wire signed [IC_W-1:0] d23 = $signed({{2{c[IR_W-1]}}, c} - {{2{d[IR_W-1]}}, d});
-
-      assign ic[(k+0)*IC_W+:IC_W]  = $unsigned(s01 + s23);
-      assign ic[(k+4)*IC_W+:IC_W]  = $unsigned(s01 - s23);
-      assign ic[(k+8)*IC_W+:IC_W]  = $unsigned(d01 - d23);
-      assign ic[(k+12)*IC_W+:IC_W] = $unsigned(d01 + d23);
-    end
-
     for (i = 0; i < N; i = i + 1) begin : g_gclip
       wire signed [IC_W-1:0] luma_g = $signed(ic[i*IC_W+:IC_W]);
       wire signed [G_W-1:0] luma_clip = $signed(
@@ -537,9 +472,9 @@ module tq_tqr_dc (
       localparam integer ROWS = G_W + 1;
       localparam integer WIDTH = P_W;
       wire [G_W-1:0] g = g_p10[i*G_W+:G_W];
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [(CSA_LEVELS+1)*ROWS*WIDTH-1:0] tree;
-      /* verilator lint_on UNUSEDSIGNAL */
+      wire [ROWS*WIDTH-1:0] tree;
+      wire [WIDTH-1:0] csa_sum;
+      wire [WIDTH-1:0] csa_carry;
 
       // partial products, the +1 of the negated row in the free bit 0 of row 1
       assign tree[0+:WIDTH] = g[0] ? wide_ls : {WIDTH{1'b0}};
@@ -554,42 +489,19 @@ module tq_tqr_dc (
       assign tree[G_W*WIDTH+:WIDTH] = {{(WIDTH - DRND_W) {1'b0}}, drnd};
 
       // carry-save tree
-      for (l = 0; l < CSA_LEVELS; l = l + 1) begin : g_csa_level
-        for (j = 0; j < ROWS; j = j + 1) begin : g_csa_row
-          localparam integer IN_ROWS = csa_rows(ROWS, l);
-          localparam integer GROUPS = IN_ROWS / 3;
-          localparam integer OUT_ROWS = csa_rows(ROWS, l + 1);
-          localparam integer BASE = l * ROWS;
-          wire [WIDTH-1:0] out_row;
-
-          if (j < 2 * GROUPS) begin : g_csa
-            wire [WIDTH-1:0] a = tree[(BASE+3*(j/2))*WIDTH+:WIDTH];
-            wire [WIDTH-1:0] b = tree[(BASE+3*(j/2)+1)*WIDTH+:WIDTH];
-            wire [WIDTH-1:0] c = tree[(BASE+3*(j/2)+2)*WIDTH+:WIDTH];
-
-            if (j % 2 == 0) begin : g_sum
-              assign out_row = a ^ b ^ c;
-            end else begin : g_carry
-              // the carry out of the top bit is dropped, as in the modular sum
-              /* verilator lint_off UNUSEDSIGNAL */
-              wire [WIDTH-1:0] major = (a & b) | (a & c) | (b & c);
-              /* verilator lint_on UNUSEDSIGNAL */
-
-              assign out_row = {major[WIDTH-2:0], 1'b0};
-            end
-          end else if (j < OUT_ROWS) begin : g_pass
-            assign out_row = tree[(BASE+3*GROUPS+j-2*GROUPS)*WIDTH+:WIDTH];
-          end else begin : g_zero
-            assign out_row = {WIDTH{1'b0}};
-          end
-
-          assign tree[(BASE+ROWS+j)*WIDTH+:WIDTH] = out_row;
-        end
-      end
+      tq_csa_tree #(
+          .ROWS  (ROWS),
+          .WIDTH (WIDTH),
+          .LEVELS(CSA_LEVELS)
+      ) u_csa (
+          .rows (tree),
+          .sum  (csa_sum),
+          .carry(csa_carry)
+      );
 
       always @(posedge clk) begin
-        dsum_p11[i*P_W+:P_W]   <= tree[CSA_LEVELS*ROWS*WIDTH+:WIDTH];
-        dcarry_p11[i*P_W+:P_W] <= tree[(CSA_LEVELS*ROWS+1)*WIDTH+:WIDTH];
+        dsum_p11[i*P_W+:P_W]   <= csa_sum;
+        dcarry_p11[i*P_W+:P_W] <= csa_carry;
       end
     end
   endgenerate

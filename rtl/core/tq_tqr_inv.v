@@ -45,21 +45,6 @@ module tq_tqr_inv (
 
   genvar i;
   genvar j;
-  genvar k;
-  genvar l;
-
-  // rows left after some 3:2 levels
-  function integer csa_rows;
-    input integer rows;
-    input integer levels;
-    integer level;
-    begin
-      csa_rows = rows;
-      for (level = 0; level < levels; level = level + 1) begin
-        csa_rows = 2 * (csa_rows / 3) + csa_rows % 3;
-      end
-    end
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Delay lines
@@ -119,9 +104,9 @@ module tq_tqr_inv (
       wire [TQ_LEV_BITS-1:0] level = lev_p5[i*TQ_LEV_BITS+:TQ_LEV_BITS];
       wire [WIDTH-1:0] wide_level = {{(WIDTH - TQ_LEV_BITS) {level[TQ_LEV_BITS-1]}}, level};
       wire [TQ_LS_BITS-1:0] scale = ls_p5[i*TQ_LS_BITS+:TQ_LS_BITS];
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [(CSA_LEVELS+1)*ROWS*WIDTH-1:0] tree;
-      /* verilator lint_on UNUSEDSIGNAL */
+      wire [ROWS*WIDTH-1:0] tree;
+      wire [WIDTH-1:0] csa_sum;
+      wire [WIDTH-1:0] csa_carry;
 
       // partial products
       for (j = 0; j < TQ_LS_BITS; j = j + 1) begin : g_partial
@@ -131,42 +116,19 @@ module tq_tqr_inv (
       assign tree[TQ_LS_BITS*WIDTH+:WIDTH] = {{(WIDTH - RND_W) {1'b0}}, rnd};
 
       // carry-save tree
-      for (l = 0; l < CSA_LEVELS; l = l + 1) begin : g_csa_level
-        for (j = 0; j < ROWS; j = j + 1) begin : g_csa_row
-          localparam integer IN_ROWS = csa_rows(ROWS, l);
-          localparam integer GROUPS = IN_ROWS / 3;
-          localparam integer OUT_ROWS = csa_rows(ROWS, l + 1);
-          localparam integer BASE = l * ROWS;
-          wire [WIDTH-1:0] out_row;
-
-          if (j < 2 * GROUPS) begin : g_csa
-            wire [WIDTH-1:0] a = tree[(BASE+3*(j/2))*WIDTH+:WIDTH];
-            wire [WIDTH-1:0] b = tree[(BASE+3*(j/2)+1)*WIDTH+:WIDTH];
-            wire [WIDTH-1:0] c = tree[(BASE+3*(j/2)+2)*WIDTH+:WIDTH];
-
-            if (j % 2 == 0) begin : g_sum
-              assign out_row = a ^ b ^ c;
-            end else begin : g_carry
-              // the carry out of the top bit is dropped, as in the modular sum
-              /* verilator lint_off UNUSEDSIGNAL */
-              wire [WIDTH-1:0] major = (a & b) | (a & c) | (b & c);
-              /* verilator lint_on UNUSEDSIGNAL */
-
-              assign out_row = {major[WIDTH-2:0], 1'b0};
-            end
-          end else if (j < OUT_ROWS) begin : g_pass
-            assign out_row = tree[(BASE+3*GROUPS+j-2*GROUPS)*WIDTH+:WIDTH];
-          end else begin : g_zero
-            assign out_row = {WIDTH{1'b0}};
-          end
-
-          assign tree[(BASE+ROWS+j)*WIDTH+:WIDTH] = out_row;
-        end
-      end
+      tq_csa_tree #(
+          .ROWS  (ROWS),
+          .WIDTH (WIDTH),
+          .LEVELS(CSA_LEVELS)
+      ) u_csa (
+          .rows (tree),
+          .sum  (csa_sum),
+          .carry(csa_carry)
+      );
 
       always @(posedge clk) begin
-        sum_p6[i*DQP_W+:DQP_W]   <= tree[CSA_LEVELS*ROWS*WIDTH+:WIDTH];
-        carry_p6[i*DQP_W+:DQP_W] <= tree[(CSA_LEVELS*ROWS+1)*WIDTH+:WIDTH];
+        sum_p6[i*DQP_W+:DQP_W]   <= csa_sum;
+        carry_p6[i*DQP_W+:DQP_W] <= csa_carry;
       end
     end
   endgenerate
@@ -273,60 +235,42 @@ module tq_tqr_inv (
     end
   endgenerate
 
-  reg [N*ROW_W-1:0] row_p8;
+  reg  [N*ROW_W-1:0] row_p8;
+  wire [N*ROW_W-1:0] row;
 
-  generate
-    for (k = 0; k < 4; k = k + 1) begin : g_row
-      wire signed [COEF_W-1:0] d0 = $signed(coef[(4*k+0)*COEF_W+:COEF_W]);
-      wire signed [COEF_W-1:0] d1 = $signed(coef[(4*k+1)*COEF_W+:COEF_W]);
-      wire signed [COEF_W-1:0] d2 = $signed(coef[(4*k+2)*COEF_W+:COEF_W]);
-      wire signed [COEF_W-1:0] d3 = $signed(coef[(4*k+3)*COEF_W+:COEF_W]);
-      wire signed [ ROW_W-1:0] x0 = $signed({{2{d0[COEF_W-1]}}, d0});
-      wire signed [ ROW_W-1:0] x1 = $signed({{2{d1[COEF_W-1]}}, d1});
-      wire signed [ ROW_W-1:0] x2 = $signed({{2{d2[COEF_W-1]}}, d2});
-      wire signed [ ROW_W-1:0] x3 = $signed({{2{d3[COEF_W-1]}}, d3});
-      wire signed [ ROW_W-1:0] e = x0 + x2;
-      wire signed [ ROW_W-1:0] f = x0 - x2;
-      wire signed [ ROW_W-1:0] g = (x1 >>> 1) - x3;
-      wire signed [ ROW_W-1:0] h = x1 + (x3 >>> 1);
+  tq_transform_pass #(
+      .IN_W   (COEF_W),
+      .OUT_W  (ROW_W),
+      .KIND   (TQ_XF_INVERSE),
+      .COLUMNS(0)
+  ) u_row (
+      .x(coef),
+      .y(row)
+  );
 
-      always @(posedge clk) begin
-        row_p8[(4*k+0)*ROW_W+:ROW_W] <= $unsigned(e + h);
-        row_p8[(4*k+1)*ROW_W+:ROW_W] <= $unsigned(f + g);
-        row_p8[(4*k+2)*ROW_W+:ROW_W] <= $unsigned(f - g);
-        row_p8[(4*k+3)*ROW_W+:ROW_W] <= $unsigned(e - h);
-      end
-    end
-  endgenerate
+  always @(posedge clk) begin
+    row_p8 <= row;
+  end
 
   // ---------------------------------------------------------------------------
   // Stage 9: inverse column transform
   // ---------------------------------------------------------------------------
-  reg [N*COL_W-1:0] col_p9;
+  reg  [N*COL_W-1:0] col_p9;
+  wire [N*COL_W-1:0] col;
 
-  generate
-    for (k = 0; k < 4; k = k + 1) begin : g_col
-      wire signed [ROW_W-1:0] d0 = $signed(row_p8[(k+0)*ROW_W+:ROW_W]);
-      wire signed [ROW_W-1:0] d1 = $signed(row_p8[(k+4)*ROW_W+:ROW_W]);
-      wire signed [ROW_W-1:0] d2 = $signed(row_p8[(k+8)*ROW_W+:ROW_W]);
-      wire signed [ROW_W-1:0] d3 = $signed(row_p8[(k+12)*ROW_W+:ROW_W]);
-      wire signed [COL_W-1:0] x0 = $signed({{2{d0[ROW_W-1]}}, d0});
-      wire signed [COL_W-1:0] x1 = $signed({{2{d1[ROW_W-1]}}, d1});
-      wire signed [COL_W-1:0] x2 = $signed({{2{d2[ROW_W-1]}}, d2});
-      wire signed [COL_W-1:0] x3 = $signed({{2{d3[ROW_W-1]}}, d3});
-      wire signed [COL_W-1:0] e = x0 + x2;
-      wire signed [COL_W-1:0] f = x0 - x2;
-      wire signed [COL_W-1:0] g = (x1 >>> 1) - x3;
-      wire signed [COL_W-1:0] h = x1 + (x3 >>> 1);
+  tq_transform_pass #(
+      .IN_W   (ROW_W),
+      .OUT_W  (COL_W),
+      .KIND   (TQ_XF_INVERSE),
+      .COLUMNS(1)
+  ) u_col (
+      .x(row_p8),
+      .y(col)
+  );
 
-      always @(posedge clk) begin
-        col_p9[(k+0)*COL_W+:COL_W]  <= $unsigned(e + h);
-        col_p9[(k+4)*COL_W+:COL_W]  <= $unsigned(f + g);
-        col_p9[(k+8)*COL_W+:COL_W]  <= $unsigned(f - g);
-        col_p9[(k+12)*COL_W+:COL_W] <= $unsigned(e - h);
-      end
-    end
-  endgenerate
+  always @(posedge clk) begin
+    col_p9 <= col;
+  end
 
   // ---------------------------------------------------------------------------
   // Stage 10: residual rounding, prediction and clip
