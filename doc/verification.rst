@@ -430,6 +430,14 @@ and a redraw would have dropped five rows that had survived. The text of m03,
 m05, m19 and m21 no longer exists, so these rows left the table, and m31 to
 m34 were drawn in their units (cost, inter and pre) as data rows.
 
+The pruned policy moved the lines of seven rows again (m02, m10, m11, m12,
+m20, m33 and m34), each to one line of its file with the same logic around it,
+and these rows were renumbered. For m12 the only new line nearby is the port
+assignment of the stage-1 availability, which does not read the flag that the
+row changes. The early termination split the issue condition of the I4 chain
+into a full-policy and a pruned term, so the text of m01 no longer exists. m01
+left the table, and m41 was drawn over the cost unit's files as a control row.
+
 7.4 Output formatter rows
 -------------------------
 
@@ -452,26 +460,62 @@ working-set fetch, which every launch clears before it is read. eqy compares
 the next state of matched registers, which differs under reset, so it cannot
 prove this sequential equivalence, and the row is waived as well.
 
-7.5 Last run
+7.5 Pruned-policy rows
+----------------------
+
+m35 to m40 were drawn over the three files that the pruned policy added, one
+control row and one data row in each. Every row names the unit testbench of
+its file, the cheapest test that runs the line, and every row was killed by
+that testbench on its first run, so no test was added. Table 8 gives each
+fault and the first check that failed. m41 (Section 7.3) is included as
+well.
+
+Table 8. Pruned-policy rows.
+
+==== ============== ====== ============================== ==========================================
+Row  File           Line   Fault                          First failing check
+==== ============== ====== ============================== ==========================================
+m35  tq_cost_prune  250    top mode of an inner block     I4 request outside the listed modes
+                           valid only when the top MB is
+                           I_NxN
+m36  tq_cost_prune  160    MADV limit raised by 65,536,   commit reconstruction (seeds 1 to 3) and
+                           so the MADV exit always passes listed modes (seed 4)
+m37  tq_cost_satd   395    DC magnitude sums load when    satd_done later than 12 cycles after the
+                           their valid is low             last block, and a result missing
+m38  tq_cost_satd   326    second DC row butterfly adds   mode SATD against the reference
+                           where it subtracts
+m39  tq_pre_spp     229    first difference of each pair  SPP costs and order against the reference
+                           is a sum when a > b
+m40  tq_pre_spp     355    second mode encoded as the OR  M2 reads 15
+                           of every mode number
+m41  tq_cost_i4     210    a new I4 chain starts while    luma request before ipred_ready
+                           one is running
+==== ============== ====== ============================== ==========================================
+
+The draw classes m39 as control because the signal that its line assigns is
+named ``first_diff``, although the line computes the absolute difference of
+two source samples. The kinds of the other rows are those of the draw and
+were not checked by hand.
+
+7.6 Last run
 ------------
 
-``make mutants MUTANT_JOBS=2`` on the RTL of this table ran all 30 rows in
-9 minutes 42 seconds, on a shared 8-core machine that other runs were also
-loading. It killed 26 rows, proved 2 equivalent (m02 and m23) and left 2
+``make mutants MUTANT_JOBS=2`` on the RTL of this table ran all 36 rows in
+8 minutes 5 seconds, on a shared 8-core machine that other runs were also
+loading. It killed 32 rows, proved 2 equivalent (m02 and m23) and left 2
 waived (m14 and m22), with no survivor, no build error and no line gone. The
-15 control rows and 15 data rows are spread over all ten units. Table 8 gives
-every row. The time on the CI machine has not been measured. The first run
-on this RTL, with the tests of the earlier table, left m20 and m33 (stage 1)
-alive under ``tb_pre``. ``abort_lag`` kills m20 and ``malformed`` kills m33,
-and the other tests were then changed to the cheapest one seen to kill each
-row.
+18 control rows and 18 data rows are spread over all ten units. Table 9 gives
+every row. The time on the CI machine has not been measured. A run on the
+RTL before the pruned policy, with the tests of the earlier table, left m20
+and m33 (stage 1) alive under ``tb_pre``. ``abort_lag`` kills m20 and
+``malformed`` kills m33, and the other tests were then changed to the
+cheapest one seen to kill each row.
 
-Table 8. Mutant results of the last run.
+Table 9. Mutant results of the last run.
 
 ==== ===== ======= ================================ ==========
 Row  Unit  Kind    Test                             Result
 ==== ===== ======= ================================ ==========
-m01  cost  control top:abort_out                    killed
 m02  cost  control top:abort_out                    equivalent
 m04  inter control top:abort_lag                    killed
 m06  inter data    top:abort_lag                    killed
@@ -501,4 +545,11 @@ m31  cost  data    unit:dv/unit/cost/tb_cost_rate.f killed
 m32  inter data    top:rand_inter                   killed
 m33  pre   data    top:malformed                    killed
 m34  pre   data    unit:dv/unit/pre/tb_pre.f        killed
+m35  cost  control unit:dv/unit/cost/tb_cost_seq.f  killed
+m36  cost  data    unit:dv/unit/cost/tb_cost_seq.f  killed
+m37  cost  control unit:dv/unit/satd/tb_satd.f      killed
+m38  cost  data    unit:dv/unit/satd/tb_satd.f      killed
+m39  pre   control unit:dv/unit/spp/tb_spp.f        killed
+m40  pre   data    unit:dv/unit/spp/tb_spp.f        killed
+m41  cost  control unit:dv/unit/cost/tb_cost_seq.f  killed
 ==== ===== ======= ================================ ==========
