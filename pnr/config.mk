@@ -1,0 +1,50 @@
+# =============================================================================
+# config.mk : layout of one unit, ASAP7 flow settings
+# =============================================================================
+
+PNR_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM        = asap7
+export DESIGN_NAME    ?= tq_tqr
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export SDC_FILE        = $(PNR_DIR)tq_unit.sdc
+
+# -----------------------------------------------------------------------------
+# Corners: slow (WC) and fast (BC), each with the RAM macros
+# -----------------------------------------------------------------------------
+RAM_MACROS = \
+  fakeram7_2048x39 \
+  fakeram_256x128 \
+  fakeram_256x64 \
+  fakeram7_256x32 \
+  fakeram7_128x64
+
+export ADDITIONAL_LEFS = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export CORNER          = WC
+export CORNERS         = WC BC
+export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# The macros are abstracts with no layout of their own
+export GDS_ALLOW_EMPTY = fake.*
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+export CORE_UTILIZATION  ?= 45
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY     ?= 0.60
+export MACRO_PLACE_HALO   = 2 2
+
+# -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+export HOLD_SLACK_MARGIN  ?= 5
+export SETUP_SLACK_MARGIN ?= 0
+
+# -----------------------------------------------------------------------------
+# Per-corner timing and routed nets, written at the end of the flow
+# -----------------------------------------------------------------------------
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)final_checks.tcl
