@@ -16,6 +16,8 @@ set out     [env_or SYN_OUT build/syn/$top]
 set threads [env_or SYN_THREADS 4]
 set effort  [env_or SYN_EFFORT medium]
 set paths   [env_or SYN_PATHS 10]
+set stages  [env_or SYN_STAGES ""]
+set hier    [env_or SYN_HIER 0]
 file mkdir $out
 
 # -----------------------------------------------------------------------------
@@ -55,6 +57,12 @@ foreach define [env_or SYN_DEFINES ""] {
 set_thread_count $threads
 set_design_rules -same_polarity
 set_reset_inputs rst_n
+
+# Modules stay as cell groups for the report by unit, with logic still
+# optimised across their borders
+if {$hier} {
+  set_keep_hierarchy -all -across
+}
 read_rtl {*}$read_args {*}$files
 link_design $top
 read_sdc $sdc
@@ -62,7 +70,12 @@ read_sdc $sdc
 # -----------------------------------------------------------------------------
 # Build
 # -----------------------------------------------------------------------------
-synthesize -effort $effort
+# Inner stages guide the equivalence check and leave the netlist as it is
+if {$stages ne ""} {
+  synthesize -effort $effort -stages $stages
+} else {
+  synthesize -effort $effort
+}
 write_netlist $out/$top.v
 
 # -----------------------------------------------------------------------------
