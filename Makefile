@@ -49,6 +49,7 @@ clean:
 
 # Synthesis and mutant runs
 include tools/flow.mk
+include tools/layout.mk
 
 # Coverage and formal proofs
 include dv/coverage/coverage.mk
