@@ -38,11 +38,18 @@ export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
 export MACRO_PLACE_HALO   = 2 2
 
+# The output formatter has over 2,000 pins and few cells, so its die is sized
+# for the pins
+ifeq ($(DESIGN_NAME),tq_out)
+export CORE_UTILIZATION   = 30
+endif
+
 # -----------------------------------------------------------------------------
 # Timing repair
 # -----------------------------------------------------------------------------
 export HOLD_SLACK_MARGIN  ?= 5
 export SETUP_SLACK_MARGIN ?= 0
+export POST_CTS_TCL        = $(PNR_DIR)hold_repair.tcl
 
 # -----------------------------------------------------------------------------
 # Per-corner timing and routed nets, written at the end of the flow
