@@ -22,10 +22,12 @@ rtl/core/tq_tqr_store.v
 rtl/core/tq_cost.v
 rtl/core/tq_cost_i16.v
 rtl/core/tq_cost_i4.v
+rtl/core/tq_cost_prune.v
 rtl/core/tq_cost_mb.v
 rtl/core/tq_cost_rate.v
 rtl/core/tq_cost_ssd.v
 rtl/core/tq_cost_token.v
+rtl/core/tq_cost_satd.v
 rtl/core/tq_cost_ctrl.v
 rtl/core/tq_inter.v
 rtl/core/tq_inter_mvp.v
