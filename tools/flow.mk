@@ -36,9 +36,10 @@ SYN_ENV = SYN_FLIST=$(RTL_F) SYN_SDC=syn/tq_top.sdc SYN_LIBS="$(SYN_LIBS)" \
 # -----------------------------------------------------------------------------
 .PHONY: synth synth-unit mutants
 
+# The whole design keeps its modules, for the summary by unit
 synth:
 	@mkdir -p $(SYN_BUILD)/tq_top
-	$(SYN_ENV) SYN_TOP=tq_top SYN_OUT=$(SYN_BUILD)/tq_top \
+	$(SYN_ENV) SYN_TOP=tq_top SYN_OUT=$(SYN_BUILD)/tq_top SYN_HIER=1 \
 	  gatesyn tools/synth.tcl >$(SYN_BUILD)/tq_top/synth.log 2>&1 || \
 	  { tail -n 20 $(SYN_BUILD)/tq_top/synth.log; exit 1; }
 	python3 tools/synth_report.py $(SYN_BUILD)/tq_top $(SYN_LIBS) >$(SYN_BUILD)/summary.txt; \

@@ -11,6 +11,7 @@ bits was built from flops, if a macro in use has more than one port, or if the
 clock is missed by the layout estimate.
 """
 
+import gzip
 import os
 import re
 import sys
@@ -40,7 +41,7 @@ def field(text, name, source):
 
 def unit(pin, top):
     """The unit path of a pin: its leading instance names, as u_cost.u_tqr."""
-    name = CLEAN_NAME.sub("", pin)
+    name = CLEAN_NAME.sub("", pin).replace("/", ".")
     if "/" not in pin:
         return "(port)"
     if "." not in name:
@@ -67,6 +68,78 @@ def macro_ports(libs):
                 continue
             ports[cell] = len(re.findall(r"bus\s*\(\s*\w*addr\w*\s*\)", body))
     return ports
+
+
+def liberty_cells(libs):
+    """Area of each cell in the Liberty files, and whether it is a flip-flop."""
+    cells = {}
+    for lib in libs:
+        opener = gzip.open if lib.endswith(".gz") else open
+        with opener(lib, "rt") as handle:
+            text = handle.read()
+        for chunk in re.split(r"\n\s*cell\s*\(", text)[1:]:
+            name = re.match(r"\s*\"?(\w+)\"?\s*\)", chunk)
+            area = re.search(r"\barea\s*:\s*([\d.]+)", chunk)
+            if name and area:
+                cells[name.group(1)] = (float(area.group(1)),
+                                        re.search(r"\bff\s*\(", chunk) is not None)
+    return cells
+
+
+def unit_table(netlist, top, cells):
+    """Cells, flops and area of each instance of the top and of its children."""
+    modules = {}
+    name = None
+    instance = re.compile(r"^\s*(\\?[\w$]+)\s+(?:#\(.*?\)\s*)?(\\\S+|[\w$\[\].]+)\s*\(")
+    with open(netlist) as handle:
+        for line in handle:
+            start = re.match(r"^\s*module\s+(\\?\S+?)\s*[(;]", line)
+            if start:
+                name = start.group(1)
+                modules[name] = {"cells": 0, "flops": 0, "area": 0.0, "children": []}
+                continue
+            if name is None or line.lstrip().startswith(("input", "output", "wire", "assign",
+                                                        "inout", "reg", "endmodule", "//")):
+                continue
+            match = instance.match(line)
+            if not match:
+                continue
+            kind, inst = match.group(1), match.group(2).lstrip("\\")
+            if kind in cells:
+                area, flop = cells[kind]
+                modules[name]["cells"] += 1
+                modules[name]["flops"] += flop
+                modules[name]["area"] += area
+            else:
+                modules[name]["children"].append((kind, inst))
+    if top not in modules:
+        fail("no module %s in %s" % (top, netlist))
+    if len(modules) == 1:
+        return None
+
+    totals = {}
+
+    def total(module):
+        if module not in totals:
+            if module not in modules:
+                fail("module %s is not in %s nor a library cell" % (module, netlist))
+            entry = modules[module]
+            sums = [entry["cells"], entry["flops"], entry["area"]]
+            for kind, _ in entry["children"]:
+                for index, value in enumerate(total(kind)):
+                    sums[index] += value
+            totals[module] = tuple(sums)
+        return totals[module]
+
+    rows = []
+    for kind, inst in sorted(modules[top]["children"], key=lambda child: child[1]):
+        rows.append((inst, total(kind)))
+        for child_kind, child in sorted(modules[kind]["children"], key=lambda child: child[1]):
+            rows.append(("  %s.%s" % (inst, child), total(child_kind)))
+    entry = modules[top]
+    rows.append(("%s glue" % top, (entry["cells"], entry["flops"], entry["area"])))
+    rows.append(("total", total(top)))
+    return rows
 
 
 def main():
@@ -141,6 +214,16 @@ def main():
     lines.append("%-44s %d" % ("worst slack, layout estimate (ps)", est_slack))
     lines.append("%-44s %.1f" % ("worst slack, ideal clock, before repair (ps)", wns))
     lines.append("%-44s %.1f" % ("total negative slack, before repair (ps)", tns))
+    # Cells, flops and area by unit, where the netlist keeps its hierarchy
+    rows = unit_table(os.path.join(out, top + ".v"), top, liberty_cells(libs))
+    if rows:
+        lines.append("")
+        lines.append("Cells, flops and area by unit. Macros count as cells. Logic is optimised")
+        lines.append("across module borders and then grouped into modules, so cells near a border")
+        lines.append("can be counted in the unit on either side:")
+        lines.append("%-32s %9s %9s %11s" % ("unit", "cells", "flops", "area (um2)"))
+        for unit_name, (count, flops, unit_area) in rows:
+            lines.append("%-32s %9d %9d %11.1f" % (unit_name, count, flops, unit_area))
     lines.append("")
     lines.append("Latest paths by the layout estimate (each kind of path):")
     lines.append("%9s  %-40s %-40s %s" % ("slack", "start", "end", "units"))
