@@ -3,7 +3,7 @@
 # =============================================================================
 
 PNR_BUILD  ?= $(BUILD)/pnr
-PNR_UNITS  ?= tq_tqr tq_ipred tq_nbr tq_out
+PNR_UNITS  ?= tq_tqr tq_ipred tq_nbr tq_out tq_pre
 UNIT       ?= tq_tqr
 PNR_CORES  ?= 3
 PNR_EXE    ?= $(shell command -v laypnr)
@@ -20,7 +20,7 @@ comma := ,
 # -----------------------------------------------------------------------------
 # Layout: each unit synthesized alone, then the stock flow on its netlist
 # -----------------------------------------------------------------------------
-.PHONY: pnr pnr-unit pnr-synth pnr-flow pnr-report eq gls gls-clip gls-reset
+.PHONY: pnr pnr-unit pnr-synth pnr-flow pnr-report eq eq-all gls gls-clip gls-reset
 
 pnr:
 	@status=0; \
@@ -91,6 +91,13 @@ eq:
 	  status=$$?; tail -n 5 eq.log; \
 	  echo "eq: $(UNIT) routed netlist against RTL, eqcheck exit $$status"; \
 	  exit $$status
+
+eq-all:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory eq UNIT=$$unit || status=1; \
+	done; \
+	exit $$status
 
 # -----------------------------------------------------------------------------
 # Gate-level runs of the whole-design netlist of make synth
