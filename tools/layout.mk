@@ -33,7 +33,10 @@ pnr:
 	done; \
 	exit $$status
 
-pnr-unit: pnr-synth pnr-flow pnr-report
+pnr-unit:
+	$(MAKE) --no-print-directory pnr-synth
+	$(MAKE) --no-print-directory pnr-flow
+	$(MAKE) --no-print-directory pnr-report
 
 pnr-synth:
 	@rm -rf $(UNIT_DIR)/syn
@@ -46,6 +49,8 @@ pnr-synth:
 
 # The stock flow copies the netlist in place of its own synthesis.
 pnr-flow:
+	@test -n "$(PNR_EXE)" || { echo "pnr: laypnr is not on PATH"; exit 1; }
+	@test -f $(UNIT_DIR)/syn/$(UNIT)/$(UNIT).v || { echo "pnr: no netlist of $(UNIT), run make pnr-synth"; exit 1; }
 	@rm -rf $(UNIT_DIR)/results $(UNIT_DIR)/logs $(UNIT_DIR)/reports $(UNIT_DIR)/objects
 	cd $(UNIT_DIR) && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(UNIT) WORK_HOME=. \
