@@ -1,6 +1,6 @@
-# =============================================================================
+# ======================================================================
 # Makefile : lint, test and elaboration of Tambaqui-MD
-# =============================================================================
+# ======================================================================
 
 include tools/tools.mk
 
@@ -37,6 +37,24 @@ test-one: clips
 
 perf: clips
 	bash dv/scripts/run_tests.sh $(BUILD)/perf $(BUILD)/clips 1 perf
+	bash dv/scripts/run_tests.sh $(BUILD)/perf_pruned $(BUILD)/clips 1 perf_pruned
+	grep -h "cycles per MB" $(BUILD)/perf/perf_s*.log $(BUILD)/perf_pruned/perf_pruned_s*.log
+
+# record cost of the pruned policy against the full policy over the clips
+.PHONY: ratio
+ratio: clips
+	bash dv/scripts/cost_ratio.sh $(BUILD)/ratio $(BUILD)/clips $(JOBS)
+
+# every seed of the switch test, then its bubble figures
+.PHONY: switch
+switch:
+	bash dv/scripts/run_tests.sh $(BUILD)/switch $(BUILD)/clips 2 switch; \
+	status=$$?; grep -h '^switch: ' $(BUILD)/switch/switch_s*.log; exit $$status
+
+# the same totals from the model alone, e.g. make ratio-model RATIO_ARGS=+T_CLOSE=4
+.PHONY: ratio-model
+ratio-model: clips
+	bash dv/scripts/cost_ratio_model.sh $(BUILD)/ratio_model $(BUILD)/clips $(JOBS) "$(RATIO_ARGS)"
 
 # -----------------------------------------------------------------------------
 # Elaboration through synthesis

@@ -31,6 +31,7 @@ Pre-analysis  tq_pre         1     source ingest, source buffer, stage-1
                                    slot ring, abort discards
               tq_pre_cand    1     candidate skid buffer, pairing, candidate
                                    buffers
+              tq_pre_spp     1     SPP costs and ranking
 Neighbors     tq_nbr         1, 2  line stores, left context, corner,
                                    availability
 Intra pred    tq_ipred       2     luma and chroma predictors
@@ -46,6 +47,7 @@ Cost          tq_cost        2     luma sequencer, I16 and I4 decisions, MB
               tq_cost_mb     2     MB decision and record fields
               tq_cost_rate   2     coefficient bits of one block
               tq_cost_ssd    2     SSD of one block
+              tq_cost_satd   2     16x16 SATD of the pruned policy
               tq_cost_token  2     token-bit lookup
 Inter path    tq_inter       2     chroma sequencer on the second tq_tqr,
                                    inter candidates
@@ -55,6 +57,7 @@ Inter path    tq_inter       2     chroma sequencer on the second tq_tqr,
 Pool          tq_pool        2, 3  level and reconstruction buffers
 Output        tq_out         3     record and pixel packets
 Top           tq_top         all   ports, reset synchronizer, wiring
+              tq_axis_skid   1     two-beat buffer of each input stream
 Wrappers      tq_ram_sp      -     one-port RAM wrapper
               tq_rst_sync    -     reset synchronizer
 ============= ============== ===== =========================================
@@ -510,9 +513,22 @@ then frees both buffers and retires the queue entry.
 4.8 Reset and performance
 -------------------------
 
-tq_top gates ``s_src_tready``, ``s_cand_tready`` and ``pready`` with the
+``s_src_tready``, ``s_cand_tready`` and ``pready`` are flops cleared by the
 synchronized reset, so no port accepts a transfer while the engine is in
-reset. tq_cost pulses ``cost_perf_done`` when an MB's decision is complete,
+reset.
+
+Each input stream enters through a ``tq_axis_skid`` buffer, so the port
+inputs reach flops directly or through their enables, and the source TLAST
+also clears the buffer's ready flop. tq_regs samples the APB request
+in its setup or first access cycle and decides it in the next cycle. It then
+lets a write take effect in the cycle after the transfer completes, because
+a descriptor reaches tq_regs one cycle after its port transfer. The source
+buffer admits a packet head only when it is empty and tq_pre shows ready,
+with no abort-marker backlog, and tq_pre takes every head it is given. The
+backlog therefore holds descriptors at the port, and tq_top ties the
+``out_mk_hold`` input of tq_pre low.
+
+tq_cost pulses ``cost_perf_done`` when an MB's decision is complete,
 with ``cost_perf_cycles`` (16 bits, saturating) counting from
 ``cost_mb_start`` to that cycle. tq_regs accumulates the PERF registers from
 them.
@@ -566,8 +582,10 @@ satd_in_last           in    1     last block of the last mode
 satd_in_pred           in    128   prediction, raster pixels
 satd_in_src            in    128   source, raster pixels
 satd_done              out   1     pulse: every issued mode is summed
-satd_mode              out   2     least SATD, a tie to the lower mode
-satd_value             out   4x20  SATD of each mode, zero if not issued
+satd_mode              out   2     least SATD among the issued modes, a
+                                   tie to the lower mode
+satd_value             out   4x20  SATD of mode m at [20m +: 20], zero if
+                                   not issued
 ====================== ===== ===== ==========================================
 
 The blocks of one mode arrive on consecutive valid cycles in any order,
@@ -610,10 +628,14 @@ A switch is a picture start whose stream differs from that of the previous
 picture, or whose stream takes a commit there. Its bubbles are the cycles in
 which stage 2 holds no MB, from the cycle after the previous picture's last
 MB leaves stage 2 (``cost_s2_release``) to the cycle before the new
-picture's first MB starts it (``cost_mb_start``), measured with the source
-input valid in every cycle. Output backpressure never creates a bubble,
-because it only lengthens the time stage 2 holds an MB. The limit is 40
-bubbles per switch.
+picture's first MB starts it (``cost_mb_start``), measured with both input
+streams valid in every cycle. A bubble is thus a cycle in which the engine
+could have accepted work at its inputs and stage 2 had none. Output
+backpressure never creates a bubble, because it only lengthens the time
+stage 2 holds an MB and keeps the inputs stalled for that reason alone. The
+previous picture is the last one of which an MB reached stage 2. A switch
+whose new picture is dropped or aborted before its first MB reaches stage 2
+is not measured. The limit is 40 bubbles per switch.
 
 5 Timing
 ========

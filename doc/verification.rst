@@ -35,7 +35,8 @@ run time.
 
 The same testbench builds in the simulator and in Verilator. ``make test``
 runs the whole list in the simulator and the list ``dv/tests/regress_vl.list``
-in Verilator. ``make test`` last gave 96 passed, 0 failed. The cover points
+in Verilator. ``make test`` last gave 96 passed, 0 failed, before the
+pruned-policy tests of Section 5 were added. The cover points
 of the test plan (MB types, every I4, I16 and chroma mode chosen, QP 0 and
 51, widths 4 and 256, slices starting mid-row, a stall on the last MB, a
 commit at picture start, every error flag and an abort marker) are counted by
@@ -58,9 +59,13 @@ Prediction reads only              ``tq_ipred_chk`` (every requested mode has
 reconstructed neighbors            its samples in available MBs or committed
                                    blocks; blocks in order), ``tq_cost_chk``
 The chosen mode's cost is no       scoreboard (record cost equals the least of
-greater than any evaluated         the model's alternatives, tie rule),
-candidate's, ties to the lowest    ``tq_cost_chk`` (block, I16 and MB
-mode number                        decisions inside the engine)
+greater than any evaluated         the alternatives the model evaluated under
+candidate's, ties to the lowest    the bank's policy, tie rule; every I4, I16
+mode number                        and chroma mode of the record is a least
+                                   cost of the model's evaluated list; a
+                                   stopped I4 chain is never chosen),
+                                   ``tq_cost_chk`` (block, I16 and MB
+                                   decisions inside the engine)
 Every MB of a picture carries one  scoreboard
 generation
 ================================== ===========================================
@@ -91,7 +96,10 @@ tb_regs           tq_regs against an expectation model of the register map,
 tb_pre            tq_pre pairing, drops and buffers against a bench model
 tb_nbr            tq_nbr context against a behavioural picture model at widths
                   4, 5, 6 and 256
-tb_model_selftest hand-computed values from the standard for the model itself
+tb_model_selftest hand-computed values from the standard for the model itself,
+                  and for the pruned policy: SPP costs and ranking, reference
+                  checks, every candidate-list rule, SATD sums, both ends of
+                  early termination and RD evaluation counts
 ================= ============================================================
 
 4 Top-level tests
@@ -135,4 +143,362 @@ malformed           every malformed source kind, then a clean picture
 tables_random       random tables whose rate sums saturate
 perf                cycles per MB, full policy, I and P pictures
 perf_p              cycles per MB with four motion-estimator candidates
+switch              200 and more stream and configuration switches under
+                    backpressure, with their input bubbles (Section 5)
+switch_last_mb      a commit and a stream switch on the last MB, 64 wide,
+                    with the record, the pixel and both outputs stalled
 =================== ==========================================================
+
+5 Pruned policy
+===============
+
+5.1 Tests
+---------
+
+The model carries the pruned policy of the algorithm chapter (Section 9)
+next to the full policy and takes the policy and thresholds from each bank.
+For every MB it lists the alternatives the policy evaluated, the rule each
+I4 block took, the SATD of each I16 mode, the block after which early
+termination stopped the chain and the number of RD evaluations (I4 modes,
+I16 modes with RD, chroma modes and inter candidates). The scoreboard
+prints per-policy totals of the record cost field and of the RD evaluations
+at the end of every test, together with the number of blocks per rule and
+the blocks where the list left out the mode that full RD would have chosen
+in an I_NxN MB.
+
+A test named with the ``pruned_`` prefix after a full-policy test runs that
+test with every bank in the pruned policy. The run options ``+POLICY``,
+``+THR=recommended`` (the thresholds of the algorithm chapter's Table 6),
+``+T_MAD``, ``+T_MADH``, ``+T_MADV``, ``+T_CLOSE``, ``+EARLY_TERM`` and
+``+NEIGHBOR_EXIT`` override the banks a test builds. Random banks of
+variants 2 and 3 draw random thresholds.
+
+Table 4 lists the pruned-policy tests.
+
+Table 4. Pruned-policy tests.
+
+=================== ==========================================================
+Test                Checks
+=================== ==========================================================
+pruned_exits        one picture pair per exit (MAD, MADH, MADV, neighbor,
+                    close-adjacent, fallback) with only that exit enabled;
+                    each must be taken and must leave out the full-RD mode
+                    of some block of an I_NxN MB
+pruned_early        flat pictures that stop after block 16 and after block 1
+                    (fewer stage-2 cycles in PERF_MAX than with the enable
+                    clear), equal I4 and I16 costs that must not stop, and
+                    textured P pictures
+pruned_edges        slices starting at the top neighbor, on every MB and in
+                    row 0 and column 0, so that every MB without D is checked
+pruned_mixed        full and pruned banks alternating in one stream, each
+                    committed while the previous picture is in the engine
+pruned_slices       the edges test in the pruned policy
+pruned_plane        the plane_extreme test in the pruned policy
+pruned_qp           the qp_extremes test in the pruned policy
+pruned_clip_i       clips as I pictures in the pruned policy
+pruned_clip_p       clips as I then P pictures in the pruned policy
+pruned_rand_intra   random intra pictures in the pruned policy
+pruned_rand_inter   random P pictures in the pruned policy
+perf_pruned         cycles per MB with the recommended thresholds
+=================== ==========================================================
+
+An MPM that needs the top-left samples cannot occur in block 0 of an MB
+without D, because such an MB arises only where the slice starts at B. Its
+left block then has no top samples and its top block no left samples, so the
+MPM is 0, 1, 2, 3 or 7. The DC replacement of rule 7 is therefore checked by
+the model self-test alone, and ``pruned_edges`` checks that it never occurs.
+
+5.2 Measurements
+----------------
+
+``make perf`` runs ``perf_pruned`` on the 80x64 mandelbrot clip as I
+pictures and as P pictures with four candidates. It prints the steady
+record interval and PERF_MAX, and both must be at most 600 cycles.
+
+``make ratio`` runs each clip (testsrc2 64x48 and 96x32, mandelbrot 96x32
+and 80x64, noise 80x64 and 64x48) once per policy, as listed in
+``dv/tests/ratio.list``. At QP 22, 30 and 38 the clip is coded as an I
+picture followed by P pictures with four candidates searched in its own
+reconstruction, with the thresholds of Table 6 of the algorithm chapter.
+Every record is compared with the model in the same run, and the scoreboard
+prints the total of the record cost field. ``dv/scripts/cost_ratio.sh``
+sums the totals per policy, prints the mean RD evaluations per MB of each
+and fails unless every run passed, every run printed its total and the
+pruned total is at most 1.03 times the full total.
+
+``make ratio-model`` computes the same totals from the model alone. It
+builds the banks, pictures and four-candidate motion search of the ratio
+test, and the motion search reads the model's own reconstruction. Because
+every record of the ratio test is held to the model bit for bit, both
+targets give the same totals whenever the engine runs pass. The model run
+takes seconds rather than minutes, which makes it the tool for choosing
+thresholds (``RATIO_ARGS`` passes the ``+T_*`` options on top of Table 6 of
+the algorithm chapter). The target of record remains ``make ratio``.
+
+6 Stream and configuration switches
+===================================
+
+6.1 Measurement
+---------------
+
+Switch bubbles are counted as the microarchitecture defines them (Switch
+bubbles section). The probe ``tq_switch_mon`` is bound into ``tq_top`` and
+only observes. At every ``cost_mb_start`` it records the cycle, the MB's
+stream, tag and position from the working set, and the cycle of the last
+``cost_s2_release`` before it. At the source port it sees the picture starts
+and the last cycle in which TVALID was low. The bubbles of a start are the
+cycles strictly between that release and the start.
+
+A picture start is a switch when its stream differs from that of the
+previous picture or when it takes a commit. The test checks the generation
+of every picture start against its plan, so a start counted as a commit has
+taken exactly one. A start is left out of the figures, and printed, when the
+previous picture was aborted, because the discarded rest of that picture
+holds the source input, or when source TVALID was low in any cycle from the
+stage-2 start of the MB before it. The test fails when fewer than 200
+switches are measured or when one takes more than 40 bubbles. Picture
+starts that are no switch and MB starts inside pictures are printed for
+comparison.
+
+6.2 Stimulus
+------------
+
+The ``switch`` test plans 260 pictures of 4x1 to 6x3 MBs, half of them 64
+pixels wide, over all eight streams. The streams run in rounds of random
+order, and about one picture in seven is followed by another of its stream.
+After a stream's first picture, half of its pictures take a commit that
+changes one to three of the picture QP, the chroma QP offsets, the scaling
+lists with their multipliers, lambda, the coefficient-bit tables, the
+rounding and the mode bits, and often the picture size and type. Firmware
+writes only the shadow words that differ from the bank's image while the
+stream's pictures run, and commits once the stream's previous picture has
+started. About one picture in twenty is aborted after one MB or more. For
+every picture, each output draws a TREADY chance between 20 and 100 percent
+(from 5 percent with ``+READY_MIN=5`` in seed 2) and stalls of up to 400
+cycles. The source and candidate inputs have no gaps, and at most
+three pictures wait at the source ahead of the one entering. Scoreboarding
+and the one-generation-per-picture check stay on.
+
+The policy bit is left unchanged by default, because the pruned policy is
+not built yet. The plusarg ``+SWITCH_POLICY`` makes commits toggle it.
+
+``switch_last_mb`` runs three rounds at 64 pixels wide. In each, picture A
+of one stream and picture B of another are queued back to back. Once the
+last MB of A is taken, one output (record, then pixel, then both) is held
+for 1,500 cycles and the commit of B's stream is written, in the last round
+with a commit of A's stream too. Once B has started, the output is held for
+3,000 cycles more. The test checks that B started before the last MB of A
+left, that the last MB of A carries A's generation on both outputs, that
+every MB of B carries the next generation of its stream, that A's stream
+takes its own commit with its next picture, and the bubbles of each switch.
+
+6.3 Results
+-----------
+
+Table 5 gives the figures that ``make switch`` printed for seeds 1 and 2
+of the regression list, under the full policy.
+
+Table 5. Switch bubbles.
+
+================================= ============ ======== ========
+Figure                            Limit        Seed 1   Seed 2
+================================= ============ ======== ========
+Switches measured                 at least 200 222      223
+Bubbles per switch, mean                       2.0      2.0
+Bubbles per switch, worst         40           2        2
+Starts after an aborted picture                12       10
+Starts with the source idle                    1        5
+Starts without a switch, worst                 2        2
+MB starts inside pictures, worst               2        2
+================================= ============ ======== ========
+
+Every stage-2 restart took 2 bubbles, at a switch as inside a picture. The
+starts with the source idle are those where firmware had not yet finished a
+commit when the source ran out of pictures. The
+first MB of a new picture began stage 1 at least 406 cycles before the
+release of the last MB of the previous one, so stage 1 never held stage 2
+back in these runs. ``switch_last_mb`` measured 2 bubbles in each of its
+switches. The pruned policy shortens the stage-2 time of an MB, which
+shrinks that margin, and it is not measured here.
+
+7 Mutants
+=========
+
+The mutant table (``dv/mutants/mutants.tsv``) holds deliberate test bugs.
+Each row names one RTL line by its file, line number and old text, and gives
+the new text that replaces it. A row is applied only to a copy of ``rtl/``
+under ``build/mut``, never to the design, and is run against the test that the
+row names. A test that fails kills the row, whether by a scoreboard mismatch,
+an assertion or the testbench's cycle watchdog. A row that does not compile,
+or whose run crashes or reaches the wall-clock limit, is not killed.
+
+7.1 Running
+-----------
+
+``make mutants`` runs every row. ``MUTANT_UNITS`` can restrict the run to a
+comma-separated list of units (``all`` by default), and ``MUTANT_JOBS`` sets
+how many rows run at once. The run copies ``rtl/`` and ``dv/`` once, checks
+that each row's test passes on that unchanged copy, and then takes every row
+through these steps in its own copy:
+
+1. The old text must be exactly the code on the named line, without
+   indentation or trailing comment. Otherwise the row's line is gone, and the
+   row fails the run until the table is updated. The result names any other
+   lines of the file that now hold the old text.
+2. The new text replaces that line, and the row's test is compiled without
+   running it. A compile error makes the row no-build.
+3. The test runs. A test named ``top:NAME`` runs every seed of NAME in
+   ``dv/tests/regress.list`` through ``dv/scripts/run_tests.sh``, and
+   ``unit:FILELIST`` every run of that unit testbench in
+   ``dv/unit/units.list``.
+4. A row that survives is looked up in ``dv/mutants/proofs.tsv``. There it is
+   either proved equal to the design by eqy, for the named module with the
+   named black boxes and unmatched signals, or waived for the reason given.
+
+Table 6 gives the results that a row can end with. The run passes when every
+row is killed or equivalent, or waived, with no more than two waived.
+``build/mut/results.tsv`` holds the result of every row.
+
+Table 6. Mutant results.
+
+=============== ===============================================================
+Result          Meaning
+=============== ===============================================================
+killed          the test failed
+survived        the test passed, and no proof or waiver settles the row
+equivalent      the test passed, and eqy proved the copy equal to the design
+waived          the test passed, and the row stands unkilled for its reason
+no-build        the copy did not compile
+line gone       the old text is not on the named line
+timeout         the wall-clock limit ended the run
+error           the run crashed or gave no result
+=============== ===============================================================
+
+7.2 Drawing rows
+----------------
+
+``dv/scripts/mutants.py draw COUNT KIND FILE...`` adds COUNT rows of one kind
+(control or data) on lines of the given files that no row holds yet. shuf
+orders the candidate lines from a fixed byte stream, seeded by the next row
+number and the kind, so that the same table and RTL always give the same
+draw. Each drawn line then takes one fault, chosen by shuf among the
+operators of Table 7 that fit it. A line is control when it sits in a reset
+branch, or when the signal it assigns or the condition it tests is named for
+state, a handshake, a counter, a pointer or an enable. Every other line is
+data. The row's test is first set to the unit testbench that reads the file,
+or to ``top:rand_inter``, and is then changed to the cheapest test that kills
+the row.
+
+Table 7. Fault operators.
+
+================ ==============================================================
+Operator         Fault
+================ ==============================================================
+eq_to_ne         ``==`` becomes ``!=``
+ne_to_eq         ``!=`` becomes ``==``
+land_to_lor      ``&&`` becomes ``||``
+lor_to_land      ``||`` becomes ``&&``
+and_to_or        ``&`` becomes ``|``
+or_to_and        ``|`` becomes ``&``
+add_to_sub       ``+`` becomes ``-``
+sub_to_add       ``-`` becomes ``+``
+lt_to_le         ``<`` becomes ``<=`` inside parentheses
+le_to_lt         ``<=`` becomes ``<`` inside parentheses
+gt_to_ge         ``>`` becomes ``>=`` inside parentheses
+ge_to_gt         ``>=`` becomes ``>`` inside parentheses
+index_shift      a constant bit or element index moves by one
+const_plus_one   a decimal constant grows by one, or shrinks at its maximum
+cond_invert      the condition of an ``if`` is negated
+reset_value      a reset value flips (1-bit) or becomes 1 (wider)
+================ ==============================================================
+
+7.3 Table upkeep
+----------------
+
+A row leaves the table only when it does not build or its line is gone, and
+later draws only add rows. When the RTL of a unit changes, the run reports the
+rows whose old text has left its line. A row whose old text now sits on
+exactly one other line of the same file, with the logic around it unchanged,
+is renumbered. A row whose text is gone leaves the table, and a draw over the
+same unit's files with the same kind replaces it.
+
+The first table was drawn on an earlier RTL. On the current RTL the old text
+of 16 rows had moved within its file, each to one line (for m22, the reset
+branch of two equal assignments, as its reset-value operator requires). These
+rows were renumbered rather than redrawn, because their faults were unchanged
+and a redraw would have dropped five rows that had survived. The text of m03,
+m05, m19 and m21 no longer exists, so these rows left the table, and m31 to
+m34 were drawn in their units (cost, inter and pre) as data rows.
+
+7.4 Output formatter rows
+-------------------------
+
+m13 (marker queue write), m14 (marker hold point) and m15 (drop of an
+unstarted stage-3 MB) had survived ``rand_inter``, which aborts nothing. The
+test ``abort_out`` holds the pixel output until the second MB of a picture
+waits for stage 3, releases it, and completes an ABORT write at one cycle
+each from ten cycles before that MB's record starts to two cycles after. An
+MB of the aborted picture whose earliest packet raises TVALID after the write
+completes must not be sent. A TVALID first seen high one edge after the
+completing edge was raised at that same edge, which the Abort section of the
+interface specification does not order against the completion, so the test
+counts it as started. ``abort_out`` kills m13 and m15.
+
+m14 moves the hold point of the marker queue from eight markers to nine. The
+specification says only that a descriptor waits while abort markers are held
+back, and gives no count, so no test can check the hold point against it,
+and the row is waived. m22 changes the reset value of ``index_q`` in the
+working-set fetch, which every launch clears before it is read. eqy compares
+the next state of matched registers, which differs under reset, so it cannot
+prove this sequential equivalence, and the row is waived as well.
+
+7.5 Last run
+------------
+
+``make mutants MUTANT_JOBS=2`` on the RTL of this table ran all 30 rows in
+9 minutes 42 seconds, on a shared 8-core machine that other runs were also
+loading. It killed 26 rows, proved 2 equivalent (m02 and m23) and left 2
+waived (m14 and m22), with no survivor, no build error and no line gone. The
+15 control rows and 15 data rows are spread over all ten units. Table 8 gives
+every row. The time on the CI machine has not been measured. The first run
+on this RTL, with the tests of the earlier table, left m20 and m33 (stage 1)
+alive under ``tb_pre``. ``abort_lag`` kills m20 and ``malformed`` kills m33,
+and the other tests were then changed to the cheapest one seen to kill each
+row.
+
+Table 8. Mutant results of the last run.
+
+==== ===== ======= ================================ ==========
+Row  Unit  Kind    Test                             Result
+==== ===== ======= ================================ ==========
+m01  cost  control top:abort_out                    killed
+m02  cost  control top:abort_out                    equivalent
+m04  inter control top:abort_lag                    killed
+m06  inter data    top:abort_lag                    killed
+m07  ipred control unit:dv/unit/ipred/tb_ipred.f    killed
+m08  ipred control unit:dv/unit/ipred/tb_ipred.f    killed
+m09  ipred data    unit:dv/unit/ipred/tb_ipred.f    killed
+m10  nbr   control unit:dv/unit/nbr/tb_nbr.f        killed
+m11  nbr   data    unit:dv/unit/nbr/tb_nbr.f        killed
+m12  nbr   data    unit:dv/unit/nbr/tb_nbr.f        killed
+m13  out   control top:abort_out                    killed
+m14  out   control top:abort_out                    waived
+m15  out   data    top:abort_out                    killed
+m16  pool  control top:abort_lag                    killed
+m17  pool  data    top:abort_lag                    killed
+m18  pool  data    top:abort_lag                    killed
+m20  pre   control top:abort_lag                    killed
+m22  regs  control unit:dv/unit/regs/tb_regs.f      waived
+m23  regs  data    unit:dv/unit/regs/tb_regs.f      equivalent
+m24  regs  data    unit:dv/unit/regs/tb_regs.f      killed
+m25  top   control top:abort_out                    killed
+m26  top   control top:abort_out                    killed
+m27  top   control top:abort_out                    killed
+m28  tqr   control unit:dv/unit/tqr/tb_tqr.f        killed
+m29  tqr   data    unit:dv/unit/tqr/tb_tqr.f        killed
+m30  tqr   data    unit:dv/unit/tqr/tb_tqr.f        killed
+m31  cost  data    unit:dv/unit/cost/tb_cost_rate.f killed
+m32  inter data    top:rand_inter                   killed
+m33  pre   data    top:malformed                    killed
+m34  pre   data    unit:dv/unit/pre/tb_pre.f        killed
+==== ===== ======= ================================ ==========

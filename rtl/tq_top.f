@@ -2,12 +2,14 @@
 rtl/core/tq_ram_sp.v
 rtl/core/tq_add_prefix.v
 rtl/core/tq_rst_sync.v
+rtl/core/tq_axis_skid.v
 rtl/core/tq_regs.v
 rtl/core/tq_regs_bank.v
 rtl/core/tq_regs_dq.v
 rtl/core/tq_regs_ws.v
 rtl/core/tq_regs_pic.v
 rtl/core/tq_pre_cand.v
+rtl/core/tq_pre_spp.v
 rtl/core/tq_pre.v
 rtl/core/tq_nbr.v
 rtl/core/tq_ipred.v

@@ -2,6 +2,9 @@
 // tq_tb_tests.svh : top-level tests selected by +TEST
 // =============================================================================
 
+typedef class tq_pruned_tests;
+typedef class tq_switch_tests;
+
 class tq_tests;
   tq_env            env;
   virtual tq_sys_if sys;
@@ -23,6 +26,7 @@ class tq_tests;
     cfg.pic_qp     = qp;
     cfg.pic_type   = pic_type;
     cfg.policy     = policy;
+    cfg.apply_plusargs();
     return cfg;
   endfunction
 
@@ -287,11 +291,11 @@ class tq_tests;
   // ---------------------------------------------------------------------------
   // commit_race: an S_COMMIT or S_CTRL write completing with a picture start
   // ---------------------------------------------------------------------------
-  // A register write completes on the third edge after its setup phase
+  // A register write completes on the fourth edge after its setup phase
   // starts. The (0,0) descriptor is held back and released so that it is
-  // presented from the second edge, which makes both land on the same edge
-  // when the engine takes the descriptor at once. Each attempt shifts the
-  // release by one cycle.
+  // presented from the second edge on the first attempt, and one edge later
+  // on each further attempt, so that one attempt lands both on the same edge
+  // when the engine takes the descriptor at once.
   task race_write(bit [16:0] addr, bit [31:0] data, int shift);
     bit [31:0] unused;
     bit        err;
@@ -841,11 +845,18 @@ class tq_tests;
       "commit_last_mb": commit_last_mb();
       "commit_race":    commit_race();
       "abort":          abort_test();
+      "abort_out":      tq_abort_out_tests::launch(env);
       "zero_cand":      zero_cand();
       "regs":           regs();
       "reset_mid":      reset_mid();
       "streams":        streams();
       "perf":           perf();
+      "pruned_exits", "pruned_early", "pruned_edges", "pruned_mixed", "perf_pruned", "ratio",
+          "pruned_clip_i", "pruned_clip_p", "pruned_rand_intra", "pruned_rand_inter",
+          "pruned_slices", "pruned_plane", "pruned_qp":
+      tq_pruned_tests::launch(env, name);
+      "switch":         tq_switch_tests::launch(env, name);
+      "switch_last_mb": tq_switch_tests::launch(env, name);
       default:          tq_tb_report::note_fail({"unknown test '", name, "'"});
     endcase
   endtask

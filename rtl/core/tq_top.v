@@ -92,14 +92,58 @@ module tq_top (
       .rst_n_out(rst_sync_n)
   );
 
-  // no port accepts a transfer while the engine is in reset
-  wire pre_src_tready;
-  wire pre_cand_tready;
-  wire regs_pready;
+  // ---------------------------------------------------------------------------
+  // Input buffers
+  // ---------------------------------------------------------------------------
+  // Both input streams pass through a register buffer whose TREADY is a flop held low in
+  // reset, so no port accepts a transfer while the engine is in reset. The source buffer
+  // passes a packet head on in the cycle after its port transfer, as the register file
+  // pipelines its APB requests by one cycle too. The marker backlog therefore holds
+  // descriptors at the port, where it is seen two cycles ahead, and not in tq_pre, which
+  // must take every head the buffer passes on.
+  wire out_mk_hold;
+  wire src_tvalid;
+  wire src_tready;
+  wire [TQ_SRC_W-1:0] src_tdata;
+  wire src_tlast;
+  wire cand_tvalid;
+  wire cand_tready;
+  wire [TQ_CAND_W-1:0] cand_tdata;
+  wire cand_tlast;
 
-  assign s_src_tready  = pre_src_tready && rst_sync_n;
-  assign s_cand_tready = pre_cand_tready && rst_sync_n;
-  assign pready        = regs_pready && rst_sync_n;
+  tq_axis_skid #(
+      .WIDTH    (TQ_SRC_W),
+      .HEAD_GATE(1)
+  ) u_src_skid (
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .s_tvalid    (s_src_tvalid),
+      .s_tready    (s_src_tready),
+      .s_tdata     (s_src_tdata),
+      .s_tlast     (s_src_tlast),
+      .m_tvalid    (src_tvalid),
+      .m_tready    (src_tready),
+      .m_tdata     (src_tdata),
+      .m_tlast     (src_tlast),
+      .m_head_ready(src_tready && !out_mk_hold)
+  );
+
+  tq_axis_skid #(
+      .WIDTH    (TQ_CAND_W),
+      .HEAD_GATE(0)
+  ) u_cand_skid (
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .s_tvalid    (s_cand_tvalid),
+      .s_tready    (s_cand_tready),
+      .s_tdata     (s_cand_tdata),
+      .s_tlast     (s_cand_tlast),
+      .m_tvalid    (cand_tvalid),
+      .m_tready    (cand_tready),
+      .m_tdata     (cand_tdata),
+      .m_tlast     (cand_tlast),
+      .m_head_ready(1'b0)
+  );
 
   // ---------------------------------------------------------------------------
   // Unit interconnect
@@ -185,6 +229,7 @@ module tq_top (
   wire pre_ev_src_malformed;
   wire [TQ_STREAM_W-1:0] pre_ev_stream;
   wire [1:0] nbr_fetch_done;
+  wire [2:0] nbr_s1_avail;
   wire [3:0] nbr_avail;
   wire [TQ_BLK_W-1:0] nbr_top_y;
   wire [31:0] nbr_topright_y;
@@ -222,6 +267,11 @@ module tq_top (
   wire cost_s2_drop;
   wire [3:0] cost_src_blk;
   wire [3:0] cost_spp_blk;
+  wire [3:0] pre_spp_m1;
+  wire [3:0] pre_spp_m2;
+  wire pre_spp_has2;
+  wire [10:0] pre_spp_c1;
+  wire [10:0] pre_spp_c2;
   wire cost_wb_valid;
   wire [TQ_BLK_W-1:0] cost_wb_bottom_y;
   wire [TQ_BLK_W-1:0] cost_wb_right_y;
@@ -335,7 +385,6 @@ module tq_top (
   wire [63:0] pool_wb_right_cb;
   wire [63:0] pool_wb_right_cr;
   wire out_h_ready;
-  wire out_mk_hold;
   wire [BUF_W-1:0] out_rd_lbuf;
   wire [3:0] out_rd_lblk;
   wire [BUF_W-1:0] out_rd_cbuf;
@@ -354,7 +403,6 @@ module tq_top (
   // stage-2 slot.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = ^{
-    cost_spp_blk,
     ws_width,
     ws_height,
     ws_qid,
@@ -380,7 +428,7 @@ module tq_top (
       .pstrb               (pstrb),
       .pprot               (pprot),
       .prdata              (prdata),
-      .pready              (regs_pready),
+      .pready              (pready),
       .pslverr             (pslverr),
       .regs_dq_ready       (regs_dq_ready),
       .pre_desc_valid      (pre_desc_valid),
@@ -458,14 +506,14 @@ module tq_top (
   tq_pre u_pre (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
-      .s_src_tvalid        (s_src_tvalid),
-      .s_src_tready        (pre_src_tready),
-      .s_src_tdata         (s_src_tdata),
-      .s_src_tlast         (s_src_tlast),
-      .s_cand_tvalid       (s_cand_tvalid),
-      .s_cand_tready       (pre_cand_tready),
-      .s_cand_tdata        (s_cand_tdata),
-      .s_cand_tlast        (s_cand_tlast),
+      .s_src_tvalid        (src_tvalid),
+      .s_src_tready        (src_tready),
+      .s_src_tdata         (src_tdata),
+      .s_src_tlast         (src_tlast),
+      .s_cand_tvalid       (cand_tvalid),
+      .s_cand_tready       (cand_tready),
+      .s_cand_tdata        (cand_tdata),
+      .s_cand_tlast        (cand_tlast),
       .regs_dq_ready       (regs_dq_ready),
       .pre_desc_valid      (pre_desc_valid),
       .pre_desc_stream     (pre_desc_stream),
@@ -491,7 +539,7 @@ module tq_top (
       .pre_abort_stream    (pre_abort_stream),
       .pre_abort_tag       (pre_abort_tag),
       .regs_abort_ack      (regs_abort_ack),
-      .out_mk_hold         (out_mk_hold),
+      .out_mk_hold         (1'b0),
       .pre_s1_start        (pre_s1_start),
       .pre_s1_slot         (pre_s1_slot),
       .pre_s1_qid          (pre_s1_qid),
@@ -502,6 +550,7 @@ module tq_top (
       .pre_s1_height       (pre_s1_height),
       .regs_ws_done        (regs_ws_done),
       .nbr_fetch_done      (nbr_fetch_done),
+      .nbr_s1_avail        (nbr_s1_avail),
       .pre_s2_valid        (pre_s2_valid),
       .pre_s2_slot         (pre_s2_slot),
       .pre_s2_slot_ws      (pre_s2_slot_ws),
@@ -521,6 +570,12 @@ module tq_top (
       .inter_cand_idx      (inter_cand_idx),
       .inter_cand_beat     (inter_cand_beat),
       .pre_cand_data       (pre_cand_data),
+      .cost_spp_blk        (cost_spp_blk),
+      .pre_spp_m1          (pre_spp_m1),
+      .pre_spp_m2          (pre_spp_m2),
+      .pre_spp_has2        (pre_spp_has2),
+      .pre_spp_c1          (pre_spp_c1),
+      .pre_spp_c2          (pre_spp_c2),
       .pre_ev_cand_ignored (pre_ev_cand_ignored),
       .pre_ev_cand_missing (pre_ev_cand_missing),
       .pre_ev_cand_framing (pre_ev_cand_framing),
@@ -541,6 +596,7 @@ module tq_top (
       .pre_s1_slice     (pre_s1_slice),
       .pre_s1_width     (pre_s1_width),
       .nbr_fetch_done   (nbr_fetch_done),
+      .nbr_s1_avail     (nbr_s1_avail),
       .pre_s2_slot      (pre_s2_slot_nbr),
       .cost_mb_start    (cost_mb_start),
       .nbr_avail        (nbr_avail),
@@ -670,11 +726,11 @@ module tq_top (
       .nbr_wb_busy       (nbr_wb_busy),
       // pre-analysis does not rank the blocks yet, so the pruned policy cannot run here
       .cost_spp_blk      (cost_spp_blk),
-      .pre_spp_m1        (4'd0),
-      .pre_spp_m2        (4'd0),
-      .pre_spp_has2      (1'b0),
-      .pre_spp_c1        (11'd0),
-      .pre_spp_c2        (11'd0),
+      .pre_spp_m1        (pre_spp_m1),
+      .pre_spp_m2        (pre_spp_m2),
+      .pre_spp_has2      (pre_spp_has2),
+      .pre_spp_c1        (pre_spp_c1),
+      .pre_spp_c2        (pre_spp_c2),
       .cost_wb_valid     (cost_wb_valid),
       .cost_wb_bottom_y  (cost_wb_bottom_y),
       .cost_wb_right_y   (cost_wb_right_y),
