@@ -67,6 +67,7 @@ clean:
 
 # Synthesis and mutant runs
 include tools/flow.mk
+include tools/layout.mk
 
 # Coverage and formal proofs
 include dv/coverage/coverage.mk
