@@ -321,7 +321,8 @@ Table 9. Global registers.
 Offset    Name         Type Function
 ========= ============ ==== ==================================================
 0x00000   ID           RO   0x54514D44
-0x00004   VERSION      RO   0x00010000
+0x00004   VERSION      RO   0x00010000, release 1.0 (bits 31:16 major,
+                            bits 15:0 minor)
 0x00008   STATUS       RO   bits 7:0 picture open per stream; bit 8 engine
                             busy (any descriptor-queue entry in use)
 0x0000C   ERR          W1C  sticky error flags, Table 13
