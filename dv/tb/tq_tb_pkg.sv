@@ -31,6 +31,7 @@ package tq_tb_pkg;
   `include "tq_tb_tests_ctrl.svh"
   `include "tq_tb_tests_pruned.svh"
   `include "tq_tb_tests_switch.svh"
+  `include "tq_tb_tests_switch_pruned.svh"
   `include "tq_tb_tests_abort_out.svh"
 
 endpackage

@@ -4,6 +4,7 @@
 
 typedef class tq_pruned_tests;
 typedef class tq_switch_tests;
+typedef class tq_switch_pruned_tests;
 
 class tq_tests;
   tq_env            env;
@@ -857,6 +858,7 @@ class tq_tests;
       tq_pruned_tests::launch(env, name);
       "switch":         tq_switch_tests::launch(env, name);
       "switch_last_mb": tq_switch_tests::launch(env, name);
+      "switch_pruned":  tq_switch_pruned_tests::launch(env);
       default:          tq_tb_report::note_fail({"unknown test '", name, "'"});
     endcase
   endtask
