@@ -858,6 +858,7 @@ class tq_tests;
       tq_pruned_tests::launch(env, name);
       "switch":         tq_switch_tests::launch(env, name);
       "switch_last_mb": tq_switch_tests::launch(env, name);
+      "switch_policy":  tq_switch_tests::launch(env, "switch");
       "switch_pruned":  tq_switch_pruned_tests::launch(env);
       default:          tq_tb_report::note_fail({"unknown test '", name, "'"});
     endcase
