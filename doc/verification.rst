@@ -146,6 +146,9 @@ switch              200 and more stream and configuration switches under
                     backpressure, with their input bubbles (Section 6)
 switch_last_mb      a commit and a stream switch on the last MB, 64 wide,
                     with the record, the pixel and both outputs stalled
+switch_policy       the switch test with commits that toggle the policy
+switch_pruned       switches after a flat last MB in the pruned policy, with
+                    table writes during the first MB's fetch (Section 6)
 =================== ==========================================================
 
 5 Pruned policy
@@ -278,8 +281,9 @@ cycles. The source and candidate inputs have no gaps, and at most
 three pictures wait at the source ahead of the one entering. Scoreboarding
 and the one-generation-per-picture check stay on.
 
-The policy bit is left unchanged by default, because the pruned policy is
-not built yet. The plusarg ``+SWITCH_POLICY`` makes commits toggle it.
+The policy bit is left unchanged by default. The plusarg ``+SWITCH_POLICY``
+makes commits toggle it. The regression runs the test with it under the
+name ``switch_policy``.
 
 ``switch_last_mb`` runs three rounds at 64 pixels wide. In each, picture A
 of one stream and picture B of another are queued back to back. Once the
@@ -290,6 +294,32 @@ with a commit of A's stream too. Once B has started, the output is held for
 left, that the last MB of A carries A's generation on both outputs, that
 every MB of B carries the next generation of its stream, that A's stream
 takes its own commit with its next picture, and the bubbles of each switch.
+
+``switch_pruned`` builds the case in which a short stage 2 exposes the
+stage-1 fill of the next picture. It plans 64 I pictures of 4x1 to 6x2 MBs
+over the eight streams in rounds of random order, with no stream twice in a
+row, and every picture after a stream's first takes a commit. Every bank is
+in the pruned policy with the thresholds of the algorithm chapter's Table 6
+and 255 quarter bits in the I4 MPM, I4 rem and mb I_NxN fields of MODEBITS0.
+The last MB of each picture, and one MB inside every other picture, is flat
+at 128 and starts a slice, so DC 128 predicts it exactly and its I4 chain
+stops after block 0. The other MBs are uniform noise. The coefficient-bit
+tables of each bank move by up to 12 from the defaults, except the I16
+entries for no coefficient. Once the first MB of a picture is taken,
+firmware writes the differing words of the next picture's bank (other
+stream, about 125 table words) and commits it, so the writes meet that MB's
+working-set fetch. The inputs have no gaps and the outputs are always ready
+(50 percent in seed 2). The test checks the generations and the stage-2
+order as ``switch`` does, that every flat MB stopped after block 0, that
+table writes met the fill of every first MB followed by a commit, and that
+at least three quarters of the switches were measured. It fails when a
+switch takes more than 40 bubbles. It also prints the stage-2 time of the
+last old MB, the fill time of the first new MB from its descriptor and from
+its stage-1 start, with and without table writes, and the bubbles at MB
+starts inside pictures after a flat and after a noisy MB. The slot-full mark
+of the probe is the first cycle after the release in which the slot shows
+full, so a fill time is printed only for switches where stage 2 waited for
+the slot.
 
 6.3 Results
 -----------
@@ -317,8 +347,76 @@ commit when the source ran out of pictures. The
 first MB of a new picture began stage 1 at least 406 cycles before the
 release of the last MB of the previous one, so stage 1 never held stage 2
 back in these runs. ``switch_last_mb`` measured 2 bubbles in each of its
-switches. The pruned policy shortens the stage-2 time of an MB, which
-shrinks that margin, and it is not measured here.
+switches.
+
+Table 5a gives the same figures with the policy toggled by commits, as
+``make test-one TEST=switch_policy`` printed them for seeds 1 and 2.
+
+Table 5a. Switch bubbles with the policy toggled.
+
+================================= ============ ======== ========
+Figure                            Limit        Seed 1   Seed 2
+================================= ============ ======== ========
+Switches measured                 at least 200 212      226
+Bubbles per switch, mean                       2.1      2.0
+Bubbles per switch, worst         40           16       2
+Starts after an aborted picture                17       15
+Starts with the source idle                    3        2
+Starts without a switch, worst                 5        2
+MB starts inside pictures, worst               115      60
+================================= ============ ======== ========
+
+Seed 1 fails because two of its aborts were not taken, which is on the
+known-issues list. The abort write queues on APB behind a whole shadow
+write, and in the pruned policy the rest of the picture can leave the engine
+before it completes. A print added to a scratch copy of the test showed
+these two writes completing 4,950 and 3,059 cycles after their MB was taken,
+while most other aborts completed within 11 cycles, and the cause was found
+by reading the testbench. Its worst switch took 16 bubbles, 15 of them
+waiting for the new MB's slot, and its MB starts inside pictures took up to
+115. In both runs the shortest lead of the new picture's first MB in stage 1
+fell from 406 cycles to 217 and 233.
+
+Table 5b gives the figures of ``switch_pruned`` as ``make test-one
+TEST=switch_pruned`` printed them.
+
+Table 5b. Switch bubbles after a flat last MB, pruned policy.
+
+======================================= ===== ======== ========
+Figure                                  Limit Seed 1   Seed 2
+======================================= ===== ======== ========
+Switches measured                             63       63
+Bubbles per switch, mean                      122.1    121.4
+Bubbles per switch, worst               40    128      129
+Stage 2 of the last old MB, mean              131.0    131.7
+Fill without table writes, mean               212.0    212.0
+Fill with table writes, mean                  258.2    258.2
+Fill with table writes, worst                 259      260
+Fill from the descriptor, worst               261      262
+Table writes per fill, mean                   47.2     47.3
+MB starts after a flat MB, mean               83.4     84.6
+MB starts after a flat MB, worst              100      100
+MB starts after a noisy MB, worst             2        33
+======================================= ===== ======== ========
+
+A fill is counted from the stage-1 start of a picture's first MB to the
+cycle its slot shows full.
+
+The first MB of a new picture starts stage 1 two cycles after its
+descriptor is accepted, which is the cycle in which the last MB of the old
+picture starts stage 2, because the descriptor waits for the slot that the
+MB before that one frees. The flat last MB releases stage 2 after 131
+cycles. The new MB's slot shows full 212 cycles after its stage-1 start
+without table writes and 258 cycles after it when about 47 table writes
+complete during the fetch, so each write delays the fetch by about one
+cycle. Stage 2 starts one cycle after the slot shows full. A switch thus
+takes about 81 bubbles without table writes and 128 with them, against the
+limit of 40, and the test is on the known-issues list. The same exposure
+occurs at an MB start inside a picture after a flat MB, which is not a
+switch under the definition. Every record and pixel packet matched the
+model, and all 96 flat MBs stopped after block 0 in each seed. With only
+the mb I_NxN field at 255, an earlier version of the stimulus stopped 11 of
+96, because the I16 rate of a flat MB counts the tokens of 17 empty blocks.
 
 7 Mutants
 =========
