@@ -115,7 +115,7 @@ yet rerun.
 |---|---|
 | Pruned policy not built | PIC_CTRL policy 1 runs the full policy. The 600-cycle target and the 3% cost-ratio target are not measured. The SPP cost table, the MAD, MADH and MADV exits, the 16x16 SATD selection and early termination are not in the RTL or the model. |
 | Switch bubbles over the limit in the pruned policy | A flat last MB whose I4 chain stops after block 0 holds stage 2 for 131 cycles, while the next picture's first MB needs 212 cycles from its stage-1 start to fill its slot, and 258 when firmware writes table RAM during the fetch. `switch_pruned` measured up to 129 bubbles per switch against the limit of 40. |
-| Aborts late in `switch_policy` | In seed 1 two abort writes wait on APB behind a shadow write and complete after the pruned-policy picture has left the engine, so the test sees them not taken. This was found by reading the testbench, not traced. |
+| Aborts late in `switch_policy` | In seed 1 two abort writes wait on APB behind a shadow write and complete after the pruned-policy picture has left the engine, so the test sees them not taken. The delay (about 3,000 and 5,000 cycles) was printed from a scratch copy of the test. The testbench, not the engine, is at fault. |
 | Layout, equivalence and gate-level runs not done | `make pnr`, the equivalence check of a routed netlist and the run of the netlist from X have not been run. The clock figure above is a synthesis estimate only. |
 | Coverage, formal and most mutants not in CI | They run as make targets. The coverage and formal figures come from earlier states of the RTL (see above), and the output formatter's unbounded proofs time out on the current RTL. Only the mutants of three units run in CI. |
 | Mutant survivors | m13, m14, m15 (abort paths of the output formatter) survived their named test; m22 and m23 (register file) are equivalent by reading, not proved. Rows whose lines moved in the later restructuring must be checked before the next run. |
