@@ -188,7 +188,7 @@ class tq_switch_pruned_tests extends tq_switch_tests;
     end
   endtask
 
-  // Table RAM writes as they complete, numbered like the probe's cycles
+  // Table RAM writes as they complete, by testbench cycle
   task watch_table_writes();
     forever begin
       @(env.apb.vif.mon_cb);
