@@ -358,24 +358,26 @@ Table 5a. Switch bubbles with the policy toggled.
 Figure                            Limit        Seed 1   Seed 2
 ================================= ============ ======== ========
 Switches measured                 at least 200 212      226
-Bubbles per switch, mean                       2.1      2.0
-Bubbles per switch, worst         40           16       2
+Bubbles per switch, mean                       2.1      2.3
+Bubbles per switch, worst         40           17       61
 Starts after an aborted picture                17       15
 Starts with the source idle                    3        2
-Starts without a switch, worst                 5        2
-MB starts inside pictures, worst               115      60
+Starts without a switch, worst                 3        2
+MB starts inside pictures, worst               115      77
 ================================= ============ ======== ========
 
-Seed 1 fails because two of its aborts were not taken, which is on the
-known-issues list. The abort write queues on APB behind a whole shadow
-write, and in the pruned policy the rest of the picture can leave the engine
-before it completes. A print added to a scratch copy of the test showed
-these two writes completing 4,950 and 3,059 cycles after their MB was taken,
-while most other aborts completed within 11 cycles, and the cause was found
-by reading the testbench. Its worst switch took 16 bubbles, 15 of them
-waiting for the new MB's slot, and its MB starts inside pictures took up to
-115. In both runs the shortest lead of the new picture's first MB in stage 1
-fell from 406 cycles to 217 and 233.
+Both seeds fail. Seed 2 exceeds the limit with a worst switch of 61 bubbles,
+60 of them waiting for the new MB's slot, which showed full 254 cycles after
+the MB's stage-1 start and 61 cycles after the release. Seed 1 stays within
+the limit, with a worst switch of 17 bubbles, but two of its aborts were not
+taken. The abort write queues on APB behind a whole shadow write, and in the
+pruned policy the rest of the picture can leave the engine before it
+completes. In an earlier run of the same seed, a print added to a scratch
+copy of the test showed these two writes completing 4,950 and 3,059 cycles
+after their MB was taken, while most other aborts completed within 11
+cycles. The cause was found by reading the testbench. The test is on the
+known-issues list for both reasons. The shortest lead of the new picture's
+first MB in stage 1 fell from 406 cycles in the full policy to 195 and 193.
 
 Table 5b gives the figures of ``switch_pruned`` as ``make test-one
 TEST=switch_pruned`` printed them.
@@ -386,37 +388,37 @@ Table 5b. Switch bubbles after a flat last MB, pruned policy.
 Figure                                  Limit Seed 1   Seed 2
 ======================================= ===== ======== ========
 Switches measured                             63       63
-Bubbles per switch, mean                      122.1    121.4
-Bubbles per switch, worst               40    128      129
-Stage 2 of the last old MB, mean              131.0    131.7
+Bubbles per switch, mean                      122.5    122.4
+Bubbles per switch, worst               40    129      130
+Stage 2 of the last old MB, mean              131.0    131.2
 Fill without table writes, mean               212.0    212.0
-Fill with table writes, mean                  258.2    258.2
-Fill with table writes, worst                 259      260
+Fill with table writes, mean                  256.4    256.5
+Fill with table writes, worst                 258      259
 Fill from the descriptor, worst               261      262
-Table writes per fill, mean                   47.2     47.3
-MB starts after a flat MB, mean               83.4     84.6
-MB starts after a flat MB, worst              100      100
-MB starts after a noisy MB, worst             2        33
+Table writes per fill, mean                   45.4     45.5
+MB starts after a flat MB, mean               85.8     87.1
+MB starts after a flat MB, worst              104      103
+MB starts after a noisy MB, worst             2        34
 ======================================= ===== ======== ========
 
 A fill is counted from the stage-1 start of a picture's first MB to the
 cycle its slot shows full.
 
-The first MB of a new picture starts stage 1 two cycles after its
-descriptor is accepted, which is the cycle in which the last MB of the old
-picture starts stage 2, because the descriptor waits for the slot that the
-MB before that one frees. The flat last MB releases stage 2 after 131
-cycles. The new MB's slot shows full 212 cycles after its stage-1 start
-without table writes and 258 cycles after it when about 47 table writes
-complete during the fetch, so each write delays the fetch by about one
-cycle. Stage 2 starts one cycle after the slot shows full. A switch thus
-takes about 81 bubbles without table writes and 128 with them, against the
-limit of 40, and the test is on the known-issues list. The same exposure
-occurs at an MB start inside a picture after a flat MB, which is not a
-switch under the definition. Every record and pixel packet matched the
-model, and all 96 flat MBs stopped after block 0 in each seed. With only
-the mb I_NxN field at 255, an earlier version of the stimulus stopped 11 of
-96, because the I16 rate of a flat MB counts the tokens of 17 empty blocks.
+The first MB of a new picture starts stage 1 three cycles after its
+descriptor is accepted, two cycles after the last MB of the old picture
+starts stage 2, because the descriptor waits for the slot that the MB before
+that one frees. The flat last MB releases stage 2 after 131 cycles. The new
+MB's slot shows full 212 cycles after its stage-1 start without table writes
+and 256 cycles after it when about 45 table writes complete during the
+fetch, so each write delays the fetch by about one cycle. Stage 2 starts one
+cycle after the slot shows full. A switch thus takes about 83 bubbles
+without table writes and 127 with them on average, against the limit of 40,
+and the test is on the known-issues list. The same exposure occurs at an MB
+start inside a picture after a flat MB, which is not a switch under the
+definition. Every record and pixel packet matched the model, and all 96 flat
+MBs stopped after block 0 in each seed. With only the mb I_NxN field at 255,
+an earlier version of the stimulus stopped 11 of 96, because the I16 rate of
+a flat MB counts the tokens of 17 empty blocks.
 
 7 Mutants
 =========

@@ -89,8 +89,8 @@ interval between records with no backpressure and no input gaps.
 | Cycles per MB, full policy, P pictures, four motion-estimator candidates on every MB | 1,050 | 510 and 511 | `make test` (`perf_p` seeds 1 and 2) |
 | Worst stage-2 MB, full policy | 1,088 (1080p60 budget) | 526 | `make perf` (PERF_MAX) |
 | Input bubbles per switch, worst, full policy | 40 | 2 and 2 (222 and 223 switches) | `make switch` |
-| Input bubbles per switch, worst, policy toggled by commits | 40 | 16 and 2 (212 and 226 switches) | `make test-one TEST=switch_policy` |
-| Input bubbles per switch, worst, pruned policy after a flat last MB | 40 | 128 and 129 (63 switches each) | `make test-one TEST=switch_pruned` |
+| Input bubbles per switch, worst, policy toggled by commits | 40 | 17 and 61 (212 and 226 switches) | `make test-one TEST=switch_policy` |
+| Input bubbles per switch, worst, pruned policy after a flat last MB | 40 | 129 and 130 (63 switches each) | `make test-one TEST=switch_pruned` |
 | Clock, ASAP7 RVT slow corner, 1.876 ns | met | +6 ps by synthesis's layout estimate; -346 ps ideal-clock slack before repair, on APB input-port paths | `make synth` |
 | Cells and area | none | 601,827 cells (159,793 registers), 108,054 um2 with 12 one-port macros | `make synth` |
 | Line and branch coverage of `rtl/core` | 90% | 99.7% lines, 98.4% branches, on the RTL of an earlier state | `make coverage` |
@@ -114,7 +114,8 @@ yet rerun.
 | Issue | Reason |
 |---|---|
 | Pruned policy not built | PIC_CTRL policy 1 runs the full policy. The 600-cycle target and the 3% cost-ratio target are not measured. The SPP cost table, the MAD, MADH and MADV exits, the 16x16 SATD selection and early termination are not in the RTL or the model. |
-| Switch bubbles over the limit in the pruned policy | A flat last MB whose I4 chain stops after block 0 holds stage 2 for 131 cycles, while the next picture's first MB needs 212 cycles from its stage-1 start to fill its slot, and 258 when firmware writes table RAM during the fetch. `switch_pruned` measured up to 129 bubbles per switch against the limit of 40. |
+| Switch bubbles over the limit in the pruned policy | A flat last MB whose I4 chain stops after block 0 holds stage 2 for 131 cycles, while the next picture's first MB needs 212 cycles from its stage-1 start to fill its slot, and 256 when firmware writes table RAM during the fetch. `switch_pruned` measured up to 130 bubbles per switch against the limit of 40. |
+| Switch test with the policy toggled | Seed 2 measured 61 bubbles in one switch, over the limit of 40, because the new MB's slot showed full 254 cycles after its stage-1 start, 61 cycles after the release of the last old MB. |
 | Aborts late in `switch_policy` | In seed 1 two abort writes wait on APB behind a shadow write and complete after the pruned-policy picture has left the engine, so the test sees them not taken. The delay (about 3,000 and 5,000 cycles) was printed from a scratch copy of the test. The testbench, not the engine, is at fault. |
 | Layout, equivalence and gate-level runs not done | `make pnr`, the equivalence check of a routed netlist and the run of the netlist from X have not been run. The clock figure above is a synthesis estimate only. |
 | Coverage, formal and most mutants not in CI | They run as make targets. The coverage and formal figures come from earlier states of the RTL (see above), and the output formatter's unbounded proofs time out on the current RTL. Only the mutants of three units run in CI. |
