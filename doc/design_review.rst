@@ -144,8 +144,8 @@ Table 3. Review of the pruned policy.
    * - 16
      - In the pruned policy with early termination an MB can leave stage 2 in about 165 cycles, while the next picture's first MB needs about 208 cycles in stage 1 to fetch its working set, so a switch could take more than 40 bubbles
      - medium
-     - None in the RTL yet; the case is measured against the limit
-     - ``switch_pruned``, ``switch`` with ``+SWITCH_POLICY``
+     - None in the RTL yet; measured at up to 130 bubbles and listed as a known issue
+     - ``switch_pruned``, ``switch_policy`` (known failures)
    * - 17
      - The direction order 8, 1, 6, 4, 5, 0, 7, 3 was read as a line, so modes 3 and 8, whose prediction lines are 18 degrees apart, were not adjacent
      - low
