@@ -475,9 +475,10 @@ that still arrive are accepted and discarded, and count as neither dropped
 nor malformed.
 
 A packet has started once its first beat has raised TVALID. The abort is
-accepted at the clock edge that completes the ``ABORT`` write. A packet
-whose TVALID is high in the cycle that follows that edge, or earlier, has
-started. The marker
+accepted one cycle after the clock edge that completes the ``ABORT`` write,
+because the register file acts on every write one cycle after its transfer.
+A packet whose TVALID is high within the two cycles that follow the
+completing edge, or earlier, has started. The marker
 leaves on both outputs after the MB in stage 3 has finished or been dropped,
 and before any later MB, so it follows every sent MB of its picture and
 precedes every MB accepted after the abort. It can pass an MB of another

@@ -137,10 +137,10 @@ class tq_abort_out_tests extends tq_tests;
       write_abort(0, pic.tag);
       env.drain();
 
-      // An MB none of whose packets had started when the write completed must
-      // not start. TVALID first sampled high one edge after the completing edge
-      // was raised by that same edge, which the Abort section does not order
-      // against the completion, so it counts as started.
+      // An MB none of whose packets had started when the abort took effect,
+      // one cycle after the completing edge, must not start. TVALID first
+      // sampled high two edges after the completing edge was raised as the
+      // abort took effect, so it counts as started.
       tq_tb_report::check(done_cycle.exists(key), "ABORT write not seen on APB");
       begin
         longint first[int];
@@ -150,7 +150,7 @@ class tq_abort_out_tests extends tq_tests;
             first[start_pos[i]] = start_cycle[i];
         end
         foreach (first[pos])
-          tq_tb_report::check(first[pos] <= done_cycle[key] + 1, $sformatf(
+          tq_tb_report::check(first[pos] <= done_cycle[key] + 2, $sformatf(
                               "MB (%0d,%0d) of aborted tag %0d started at cycle %0d, %s %0d",
                               pos % 256, pos / 256, pic.tag, first[pos],
                               "after the ABORT write completed at cycle", done_cycle[key]));
