@@ -600,16 +600,16 @@ were not checked by hand.
 7.6 Last run
 ------------
 
-``make mutants MUTANT_JOBS=2`` on the RTL of this table ran all 36 rows in
-8 minutes 5 seconds, on a shared 8-core machine that other runs were also
-loading. It killed 32 rows, proved 2 equivalent (m02 and m23) and left 2
-waived (m14 and m22), with no survivor, no build error and no line gone. The
-18 control rows and 18 data rows are spread over all ten units. Table 9 gives
-every row. The time on the CI machine has not been measured. A run on the
-RTL before the pruned policy, with the tests of the earlier table, left m20
-and m33 (stage 1) alive under ``tb_pre``. ``abort_lag`` kills m20 and
-``malformed`` kills m33, and the other tests were then changed to the
-cheapest one seen to kill each row.
+``make mutants`` in the CI entry point, with eight jobs on an 8-core machine,
+ran all 36 rows of this table on the current RTL. It killed 32 rows, proved
+2 equivalent (m02 and m23) and left 2 waived (m14 and m22), with no
+survivor, no build error and no line gone. The 18 control rows and 18 data
+rows are spread over all units. Before that run, rows whose text had moved
+with the registered ports and the shared transform modules were moved to
+their new lines, m25 to m27 left the table because the reset gates they
+planted into were replaced by the input buffers, and m42 to m44 were drawn in
+their place. m32 now names ``mvp_neighbors``, because the random streams of
+``rand_inter`` changed and no longer reach its case. Table 9 gives every row.
 
 Table 9. Mutant results of the last run.
 
@@ -635,14 +635,11 @@ m20  pre   control top:abort_lag                    killed
 m22  regs  control unit:dv/unit/regs/tb_regs.f      waived
 m23  regs  data    unit:dv/unit/regs/tb_regs.f      equivalent
 m24  regs  data    unit:dv/unit/regs/tb_regs.f      killed
-m25  top   control top:abort_out                    killed
-m26  top   control top:abort_out                    killed
-m27  top   control top:abort_out                    killed
 m28  tqr   control unit:dv/unit/tqr/tb_tqr.f        killed
 m29  tqr   data    unit:dv/unit/tqr/tb_tqr.f        killed
 m30  tqr   data    unit:dv/unit/tqr/tb_tqr.f        killed
 m31  cost  data    unit:dv/unit/cost/tb_cost_rate.f killed
-m32  inter data    top:rand_inter                   killed
+m32  inter data    top:mvp_neighbors                killed
 m33  pre   data    top:malformed                    killed
 m34  pre   data    unit:dv/unit/pre/tb_pre.f        killed
 m35  cost  control unit:dv/unit/cost/tb_cost_seq.f  killed
@@ -652,6 +649,9 @@ m38  cost  data    unit:dv/unit/satd/tb_satd.f      killed
 m39  pre   control unit:dv/unit/spp/tb_spp.f        killed
 m40  pre   data    unit:dv/unit/spp/tb_spp.f        killed
 m41  cost  control unit:dv/unit/cost/tb_cost_seq.f  killed
+m42  axis  control top:rand_inter                   killed
+m43  axis  control top:rand_inter                   killed
+m44  axis  control top:rand_inter                   killed
 ==== ===== ======= ================================ ==========
 
 8 Formal proofs

@@ -7,10 +7,7 @@
 `verilator_config
 
 // constant functions, evaluated only at elaboration to size the adder trees and taps
-coverage_off -file "rtl/core/tq_tqr_fwd.v" -lines 68-78      // "function integer csa_rows" carry-save tree depth, a localparam
-coverage_off -file "rtl/core/tq_tqr_inv.v" -lines 52-62      // "function integer csa_rows" carry-save tree depth, a localparam
-coverage_off -file "rtl/core/tq_tqr_dc.v" -lines 93-103      // "function integer csa_rows" carry-save tree depth, a localparam
-coverage_off -file "rtl/core/tq_cost_ssd.v" -lines 41-51     // "function integer csa_rows" carry-save tree depth, a localparam
+coverage_off -file "rtl/core/tq_csa_tree.v" -lines 20-30     // "function integer csa_rows" carry-save tree depth, a localparam
 coverage_off -file "rtl/core/tq_ipred_i4.v" -lines 271-311   // "function integer mode_tap" tap index of each mode and position, a localparam table
 
 // unreachable arm

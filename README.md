@@ -116,7 +116,7 @@ between records with no backpressure and no input gaps.
 | Synthesized netlist from X through reset | every control output known | 432 checks passed | `make gls` |
 | Formal proofs | proved | all 5 proofs unbounded, 5 cover tasks reached | `make formal` |
 | Line and branch coverage of `rtl/core` | 90% | COVERAGE_FIGURE | `make coverage` |
-| Deliberate test bugs | every row killed or proved equivalent, at most 2 waived | MUTANT_FIGURE | `make mutants` |
+| Deliberate test bugs | every row killed or proved equivalent, at most 2 waived | 36 rows: 32 killed, 2 proved equivalent (m02, m23), 2 waived (m14, m22) | `make mutants` |
 
 Table 2 gives cells, flops and area per unit from the whole-design synthesis
 (`make synth`). Logic is optimized across module borders before it is
