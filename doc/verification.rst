@@ -758,23 +758,18 @@ Table 11. Coverage of ``rtl/core``.
 ================ ======== ========================= ==================
 Figure           Target   Measured                  Run
 ================ ======== ========================= ==================
-Lines            90%      96.7% (3,450 of 3,567)    ``make coverage``
-Branches         90%      95.2% (1,634 of 1,716)    ``make coverage``
+Lines            90%      99.0% (3,649 of 3,685)    ``make coverage``
+Branches         90%      98.7% (1,823 of 1,847)    ``make coverage``
 Test-plan points all 41   41 of 41                  ``make coverage``
 ================ ======== ========================= ==================
 
-The run took 7.5 minutes of wall time and 10 minutes of processor time with
-two jobs, on a machine loaded by other work. The four pruned-policy runs of
-the Verilator list (``pruned_exits``, ``pruned_early``, ``pruned_mixed`` and
-``pruned_clip_i``) failed on the ``a_i4_available`` assertion of
-``tq_cost_chk``. They stand in the known-issue list, so the check reported
-them without failing, and their data is not in the figures. Most of the
-missed points are therefore in ``tq_cost_satd`` (55 of 206 lines),
-``tq_cost_prune`` (20 of 126) and ``tq_cost`` (15 of 101). Elsewhere the runs
-miss the stage-3 drop of an aborted MB in the formatter (reached by the
-formatter's cover task), the drop of an aborted MB in the stage-2 control,
-the saturation arms of the cost and rate adders, and the neighbour manager's
-forwarding of a write-back into the top-row registers. The simulator's
+The run took 6.4 minutes of wall time and 11 minutes of processor time with
+two jobs. Every run of the lists passed, the pruned-policy runs included.
+The most missed lines are in ``tq_pre_spp`` (14, its clear and drop paths
+for a slot in flight, which the unit bench reaches), ``tq_nbr`` (7, the
+forwarding of a write-back into the top-row registers), ``tq_cost_ctrl``
+(4, the stage-2 drop of an aborted MB) and ``tq_out`` (4, the stage-3 drop
+of an aborted MB, which the formatter's cover task reaches). The simulator's
 regression is not measured, because the simulator counts no line or branch
 coverage.
 
@@ -786,10 +781,8 @@ Table 12. Coverage exclusions.
 Points                     Reason
 ========================== =============================================
 ``csa_rows`` in            constant function, evaluated only at
-``tq_tqr_fwd``,            elaboration for the depth of a carry-save
-``tq_tqr_inv``,            tree
-``tq_tqr_dc``,
-``tq_cost_ssd``
+``tq_csa_tree``            elaboration for the depth of a carry-save
+                           tree
 ``mode_tap`` in            constant function, evaluated only at
 ``tq_ipred_i4``            elaboration for the tap table
 ``default`` arm of the     the register file enables a bank write only
