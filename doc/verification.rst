@@ -765,8 +765,9 @@ Test-plan points all 41   41 of 41                  ``make coverage``
 
 The run took 6.4 minutes of wall time and 11 minutes of processor time with
 two jobs. Every run of the lists passed, the pruned-policy runs included.
-The most missed lines are in ``tq_pre_spp`` (14, its clear and drop paths
-for a slot in flight, which the unit bench reaches), ``tq_nbr`` (7, the
+The most missed lines are in ``tq_pre_spp`` (14, the constant function of
+its difference terms, which runs only at elaboration and is not yet
+excluded), ``tq_nbr`` (7, the
 forwarding of a write-back into the top-row registers), ``tq_cost_ctrl``
 (4, the stage-2 drop of an aborted MB) and ``tq_out`` (4, the stage-3 drop
 of an aborted MB, which the formatter's cover task reaches). The simulator's
