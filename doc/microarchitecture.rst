@@ -210,10 +210,41 @@ ws_gen              8
 ws_qid              2
 =================== ========= ==============================================
 
-The fetch reads the chroma QP map first and waits for both words, then the
-dequantizer bases, the
-scaling lists (forming ``LS`` as they arrive), the multipliers, lambda and
-the three rate tables. APB accesses to the table RAM go first.
+The table RAM is built as four one-port RAMs of 2,048 32-bit words, one per
+word lane. Table word ``w`` (bank ``k``, offset ``o``, so ``w`` is 512 k + o)
+is held in lane ``w`` mod 4 at row ``w`` div 4, and a row of the four lanes
+is a quad. Every table that the fetch reads starts on a quad boundary, so
+the fetch reads one quad a cycle. An APB access to the table RAM uses the
+lane of its word alone but takes the cycle, and the fetch issues no quad in
+that cycle. APB accesses therefore go first, and a table read returns its
+word from the lane that ``PADDR`` bits 3:2 select.
+
+Table 5 gives the fetch order. The scaling lists and the multipliers are
+indexed by the QP mod 6 of each component, which the chroma map gives, so
+they are read after the map words have returned. The rate tables, which do
+not depend on the QP, are read in between, so this wait costs no cycle.
+
+Table 5. Working-set fetch order.
+
+===================== ====== ================================================
+Step                  Quads  Content
+===================== ====== ================================================
+Chroma QP map         2      the quads holding the Cb and Cr map words
+Dequantizer bases     2      all six base words, kept for the three
+                             components
+Rate tables           32     token, level and last tables, offsets 0x170 to
+                             0x1EF, with the three free words after the token
+                             table dropped
+Lambda                1      the quad holding the MB QP's lambda word
+Scaling lists         6      24 words, ``LS`` formed as they arrive
+Multipliers           12     two quads per list, at the row of its QP mod 6
+===================== ====== ================================================
+
+The 55 quads take 55 cycles with no APB traffic and the fetch ends about 60
+cycles after ``pre_s1_start``. APB transfers take at least three cycles, so
+back-to-back table writes stretch it to about 80. The shortest stage-2 MB,
+an I MB whose chain stops after block 0, holds stage 2 for 131 cycles, so
+the fetch never delays stage 2.
 
 3 Neighbor context
 ==================
@@ -231,10 +262,10 @@ column info in the corner register, then writes. Because stage 2 starts MB n
 only after MB n-1's write-back is done, MB n always sees the right corner,
 at every picture width and whether or not MB n had arrived.
 
-Table 5 lists the stage-2 context. It is stable from ``cost_mb_start`` until
+Table 6 lists the stage-2 context. It is stable from ``cost_mb_start`` until
 the next ``cost_mb_start``. Arrays of 4x4 blocks are in raster order.
 
-Table 5. Stage-2 context.
+Table 6. Stage-2 context.
 
 ====================== ======= =============================================
 Signal                 Width   Content
@@ -265,9 +296,9 @@ nbr_topright_mv        28      bottom-left block of C
 nbr_topleft_mv         28      bottom-right block of D
 ====================== ======= =============================================
 
-Table 6 lists the write-back, which tq_cost sends once per decided MB.
+Table 7 lists the write-back, which tq_cost sends once per decided MB.
 
-Table 6. Write-back.
+Table 7. Write-back.
 
 ====================== ======= =============================================
 Signal                 Width   Content
@@ -302,11 +333,11 @@ candidates. The MB decision waits for both.
 4.2 Predictor
 -------------
 
-Table 7 lists the predictor ports. The prediction appears one cycle after
+Table 8 lists the predictor ports. The prediction appears one cycle after
 the request. Modes whose samples are unavailable produce a don't-care block
 and are never requested by the sequencers.
 
-Table 7. Predictor ports.
+Table 8. Predictor ports.
 
 ==================== ===== ====== ===========================================
 Signal               From  Width  Meaning
@@ -336,7 +367,7 @@ for ``ipred_ready`` before their first request of an MB.
 4.3 TQR loop
 ------------
 
-tq_tqr takes one 4x4 block a cycle. Table 8 lists its ports. ``in_tag`` is
+tq_tqr takes one 4x4 block a cycle. Table 9 lists its ports. ``in_tag`` is
 carried unchanged to every output. Two-pass jobs (I16 luma, chroma, inter
 chroma) send each block twice: pass 1 with the prediction, pass 2 with the
 source only. Pass 1 stores the prediction in the slot's prediction store and
@@ -347,7 +378,7 @@ sent from the cycle after that pulse. It injects the dequantized DC at
 position 0 and produces the reconstruction. A slot's store and collector are
 free again after the last pass-2 block of the slot has been sent.
 
-Table 8. TQR ports.
+Table 9. TQR ports.
 
 ================ ===== ======= ================================================
 Signal           Dir   Width   Meaning
@@ -409,7 +440,7 @@ pixels) and 8 chroma buffers (levels of 8 blocks, 8 DC levels, 128 pixels),
 all in flops. Buffers move by number. Each has its own arrays, written in
 stage 2 and read in stage 3.
 
-Table 9. Pool ports.
+Table 10. Pool ports.
 
 ======================== ===== ====== ========================================
 Signal                   From  Width  Meaning
@@ -450,7 +481,7 @@ pool_px_lrow             pool  128
 out_px_cbuf, out_px_crow out   3, 3   chroma row pair: 0-3 Cb, 4-7 Cr
 pool_px_crow             pool  128
 cost_wb_lbuf/cbuf        cost  3, 3   winner buffers for write-back
-pool_wb_bottom_y etc.    pool         rows and columns of Table 6
+pool_wb_bottom_y etc.    pool         rows and columns of Table 7
 ======================== ===== ====== ========================================
 
 A buffer is written by one owner at a time, so writes never collide.
@@ -458,9 +489,9 @@ A buffer is written by one owner at a time, so writes never collide.
 4.6 Chroma and inter results
 ----------------------------
 
-Table 10 lists what tq_inter reports to tq_cost for the MB decision.
+Table 11 lists what tq_inter reports to tq_cost for the MB decision.
 
-Table 10. tq_inter results.
+Table 11. tq_inter results.
 
 ====================== ======= ===============================================
 Signal                 Width   Content
@@ -493,10 +524,10 @@ luma and chroma buffers when it is inter.
 4.7 Handoff to stage 3
 ----------------------
 
-tq_cost raises ``cost_h_valid`` with the fields of Table 11 and holds them
+tq_cost raises ``cost_h_valid`` with the fields of Table 12 and holds them
 until ``out_h_ready``. The handoff frees the slot (``cost_s2_release``).
 
-Table 11. Handoff.
+Table 12. Handoff.
 
 ====================== ======= ===============================================
 Signal                 Width   Content
@@ -548,11 +579,11 @@ The SPP ranking of algorithm Section 9.1 is made in stage 1 by
 ``tq_pre_spp`` inside tq_pre. tq_nbr gives the availability of the MB being
 started, and tq_pre_spp latches it on ``pre_s1_start``. When the luma of the
 source packet is in the slot, tq_pre_spp computes one block a cycle and
-stores the ranking of Table 12 per slot and block. The slot is not full
+stores the ranking of Table 13 per slot and block. The slot is not full
 until the ranking is stored, which takes at most 24 cycles after the last
 luma beat, well inside the stage-2 interval.
 
-Table 12. SPP ranking.
+Table 13. SPP ranking.
 
 ====================== ===== ===== ==========================================
 Signal                 From  Width Meaning
@@ -574,9 +605,9 @@ while block ``k`` is in flight.
 pruned policy tq_cost first issues the blocks of every available I16 mode to
 the luma port of tq_ipred, mode by mode, and routes the prediction to
 ``tq_cost_satd`` instead of the TQR loop. The winner then runs through the
-I16 sequencer alone. Table 13 lists the ports.
+I16 sequencer alone. Table 14 lists the ports.
 
-Table 13. SATD unit.
+Table 14. SATD unit.
 
 ====================== ===== ===== ==========================================
 Signal                 Dir   Width Meaning
