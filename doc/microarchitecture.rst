@@ -672,9 +672,12 @@ streams valid in every cycle. A bubble is thus a cycle in which the engine
 could have accepted work at its inputs and stage 2 had none. Output
 backpressure never creates a bubble, because it only lengthens the time
 stage 2 holds an MB and keeps the inputs stalled for that reason alone. The
-previous picture is the last one of which an MB reached stage 2. A switch
-whose new picture is dropped or aborted before its first MB reaches stage 2
-is not measured. The limit is 40 bubbles per switch.
+previous picture is the last one of which an MB reached stage 2. An MB that
+an abort drops in stage 2 also pulses ``cost_s2_release`` as it leaves. A
+switch is not measured when its new picture is dropped or aborted before its
+first MB reaches stage 2, or when its previous picture was aborted, because
+the abort shortens stage 2 and the discarded rest of that picture holds the
+source input. The limit is 40 bubbles per switch.
 
 5 Timing
 ========
