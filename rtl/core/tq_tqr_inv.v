@@ -22,7 +22,6 @@ module tq_tqr_inv (
   localparam integer CSA_LEVELS = 6;  // 17 rows to 2
   localparam integer RND_W = 4;
   localparam integer DQP_W = 32;  // rounded level x LS, signed
-  localparam integer TOP_W = 21;  // P'[31:11], all equal when P' fits at qdiv 8
   localparam integer COEF_W = 16;
   localparam integer ROW_W = 18;
   localparam integer COL_W = 20;
@@ -138,9 +137,26 @@ module tq_tqr_inv (
   // ---------------------------------------------------------------------------
   // Only 16 bits of P' are shifted, and a P' that does not fit is caught from
   // its leading bits. The clip waits for stage 8.
+  //
+  // P' fits when its bits from FIT_LOW - qdiv up are all equal. That range is
+  // checked on the carry-save pair in parallel with the add, for all zeros and
+  // for all ones, given the carry into its lowest bit. The sum bit there
+  // then picks one of the two checks, which keeps the range check off the
+  // end of the carry chain.
+  localparam integer FIT_LOW = 19;
+  localparam integer FIT_CASES = 9;  // qdiv 0 to 8
+  localparam integer FIT_FIRST = FIT_LOW - FIT_CASES + 1;
+  localparam [QDIV_W-1:0] QDIV_LAST = 4'd8;
+
   reg [N*COEF_W-1:0] scaled_p7;
   reg [N-1:0] fits_p7;
   reg [N-1:0] sign_p7;
+  reg [FIT_CASES-1:0] fit_case_p6;
+
+  always @(posedge clk) begin
+    fit_case_p6 <= (qdiv_p5 >= QDIV_LAST) ? {1'b1, {(FIT_CASES - 1) {1'b0}}} :
+                   ({{(FIT_CASES - 1) {1'b0}}, 1'b1} << qdiv_p5);
+  end
 
   generate
     for (i = 0; i < N; i = i + 1) begin : g_dscale
@@ -161,48 +177,39 @@ module tq_tqr_inv (
       );
 
       wire [DQP_W-1:0] prod = add_sum;
-      wire [TOP_W-1:0] top = prod[DQP_W-1:DQP_W-TOP_W];
-      reg fits;
+
+      // The sum is all zeros (ones) from bit k up when bit k is 0 (1) and
+      // every bit above k has its zero_step (ones_step) term set.
+      wire [DQP_W-1:FIT_FIRST+1] half = add_a[DQP_W-1:FIT_FIRST+1] ^ add_b[DQP_W-1:FIT_FIRST+1];
+      wire [DQP_W-2:FIT_FIRST] both = add_a[DQP_W-2:FIT_FIRST] & add_b[DQP_W-2:FIT_FIRST];
+      wire [DQP_W-2:FIT_FIRST] either = add_a[DQP_W-2:FIT_FIRST] | add_b[DQP_W-2:FIT_FIRST];
+      wire [DQP_W-1:FIT_FIRST+1] zero_step = ~(half ^ either);
+      wire [DQP_W-1:FIT_FIRST+1] ones_step = half ^ both;
+
+      // range check of each qdiv
+      wire [FIT_CASES-1:0] fit_case;
+
+      for (j = 0; j < FIT_CASES; j = j + 1) begin : g_fit
+        localparam integer LOW = FIT_LOW - j;
+        wire all_zero = &zero_step[DQP_W-1:LOW+1];
+        wire all_ones = &ones_step[DQP_W-1:LOW+1];
+        assign fit_case[j] = prod[LOW] ? all_ones : all_zero;
+      end
+
+      wire fits = |(fit_case & fit_case_p6);
       reg [COEF_W-1:0] scaled;
 
       always @(*) begin
         case (qdiv_p6)
-          4'd0: begin
-            fits   = (~|top[TOP_W-1:8]) | (&top[TOP_W-1:8]);
-            scaled = prod[19:4];
-          end
-          4'd1: begin
-            fits   = (~|top[TOP_W-1:7]) | (&top[TOP_W-1:7]);
-            scaled = prod[18:3];
-          end
-          4'd2: begin
-            fits   = (~|top[TOP_W-1:6]) | (&top[TOP_W-1:6]);
-            scaled = prod[17:2];
-          end
-          4'd3: begin
-            fits   = (~|top[TOP_W-1:5]) | (&top[TOP_W-1:5]);
-            scaled = prod[16:1];
-          end
-          4'd4: begin
-            fits   = (~|top[TOP_W-1:4]) | (&top[TOP_W-1:4]);
-            scaled = prod[15:0];
-          end
-          4'd5: begin
-            fits   = (~|top[TOP_W-1:3]) | (&top[TOP_W-1:3]);
-            scaled = {prod[14:0], 1'b0};
-          end
-          4'd6: begin
-            fits   = (~|top[TOP_W-1:2]) | (&top[TOP_W-1:2]);
-            scaled = {prod[13:0], 2'b0};
-          end
-          4'd7: begin
-            fits   = (~|top[TOP_W-1:1]) | (&top[TOP_W-1:1]);
-            scaled = {prod[12:0], 3'b0};
-          end
-          default: begin
-            fits   = (~|top) | (&top);
-            scaled = {prod[11:0], 4'b0};
-          end
+          4'd0:    scaled = prod[19:4];
+          4'd1:    scaled = prod[18:3];
+          4'd2:    scaled = prod[17:2];
+          4'd3:    scaled = prod[16:1];
+          4'd4:    scaled = prod[15:0];
+          4'd5:    scaled = {prod[14:0], 1'b0};
+          4'd6:    scaled = {prod[13:0], 2'b0};
+          4'd7:    scaled = {prod[12:0], 3'b0};
+          default: scaled = {prod[11:0], 4'b0};
         endcase
       end
 
