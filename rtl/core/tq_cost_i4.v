@@ -307,10 +307,33 @@ module tq_cost_i4 (
     end
   end
 
+  // Array reads by mode. A 4-bit mode can name entries past the ninth, so each read
+  // is a select over the nine entries that gives zero past them.
+  reg     [COST_W-1:0] ssd_mode_lr;
+  reg     [     255:0] j_mode_lev;
+  reg     [     127:0] j_mode_rec;
+  reg     [  NZ_W-1:0] j_mode_tc;
+  integer              m;
+
+  always @(*) begin
+    ssd_mode_lr = {COST_W{1'b0}};
+    j_mode_lev  = 256'd0;
+    j_mode_rec  = 128'd0;
+    j_mode_tc   = {NZ_W{1'b0}};
+    for (m = 0; m < I4_MODES; m = m + 1) begin
+      if (ssd_mode == m[3:0]) ssd_mode_lr = mode_lr[m];
+      if (j_mode == m[3:0]) begin
+        j_mode_lev = mode_lev[m];
+        j_mode_rec = mode_rec[m];
+        j_mode_tc  = mode_tc[m];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     j_last <= ssd_tag[TQ_ITAG_LAST];
     j_mode <= ssd_mode;
-    j_cost <= cost_add({{(COST_W - SSD_W) {1'b0}}, ssd_sum}, mode_lr[ssd_mode]);
+    j_cost <= cost_add({{(COST_W - SSD_W) {1'b0}}, ssd_sum}, ssd_mode_lr);
   end
 
   // Modes arrive in ascending order, so only a strictly lower cost replaces the best and
@@ -338,9 +361,9 @@ module tq_cost_i4 (
     if (j_valid && j_better) begin
       best4_cost <= j_cost;
       best4_mode <= j_mode;
-      best4_lev  <= mode_lev[j_mode];
-      best4_rec  <= mode_rec[j_mode];
-      best4_tc   <= mode_tc[j_mode];
+      best4_lev  <= j_mode_lev;
+      best4_rec  <= j_mode_rec;
+      best4_tc   <= j_mode_tc;
     end
   end
 

@@ -35,6 +35,7 @@ module tq_cost_rate (
   localparam integer CHROMA_DC_COEFS = 4;
   localparam integer GROUPS = 4;
   localparam integer GROUP_BITS = 12;
+  localparam integer ROW_ENTRIES = 128;  // every 7-bit {cat, position} index
 
   input wire clk;
   input wire rst_n;
@@ -53,6 +54,14 @@ module tq_cost_rate (
   output reg [3:0] rate_last;
   output reg [TQ_RATE_BITS-1:0] rate_rest;
   output reg [TQ_RATE_BITS-1:0] rate_bits;
+
+  // Tables padded to the index range, so categories above 4 read as zero
+  wire [ROW_ENTRIES*ENTRY_BITS-1:0] level_table = {
+    {(ROW_ENTRIES - TQ_LEVEL_ENTRIES) * ENTRY_BITS{1'b0}}, ws_level
+  };
+  wire [ROW_ENTRIES*ENTRY_BITS-1:0] last_table = {
+    {(ROW_ENTRIES - TQ_LAST_ENTRIES) * ENTRY_BITS{1'b0}}, ws_last
+  };
 
   // Zigzag scan to raster
   function automatic [3:0] zigzag;
@@ -180,7 +189,7 @@ module tq_cost_rate (
       nz_next[s] = (mag != {MAG_BITS{1'b0}});
       escape_next[s] = (mag >= ESCAPE_MAG);
       level_index = level_row | {3'd0, mag[3:0]};
-      small_bits_next[ENTRY_BITS*s+:ENTRY_BITS] = ws_level[ENTRY_BITS*level_index+:ENTRY_BITS];
+      small_bits_next[ENTRY_BITS*s+:ENTRY_BITS] = level_table[ENTRY_BITS*level_index+:ENTRY_BITS];
       exponent_next[EXP_BITS*s+:EXP_BITS] = top_bit(mag - ESCAPE_BIAS);
       tc_next = tc_next + {4'd0, nz_next[s]};
       if (nz_next[s]) last_next = s[3:0];
@@ -201,7 +210,7 @@ module tq_cost_rate (
       escape_p2      <= escape_next;
       small_bits_p2  <= small_bits_next;
       exponent_p2    <= exponent_next;
-      escape_base_p2 <= ws_level[ENTRY_BITS*escape_index+:ENTRY_BITS];
+      escape_base_p2 <= level_table[ENTRY_BITS*escape_index+:ENTRY_BITS];
       tc_p2          <= tc_next;
       last_p2        <= last_next;
       cat_p2         <= cat_p1;
@@ -269,7 +278,7 @@ module tq_cost_rate (
     if (valid_p2) begin
       group_p3 <= group_next;
       last_bits_p3 <= (tc_p2 == 5'd0) ? {ENTRY_BITS{1'b0}} :
-          ws_last[ENTRY_BITS*last_index+:ENTRY_BITS];
+          last_table[ENTRY_BITS*last_index+:ENTRY_BITS];
       token_p3 <= ctx_valid_p2 ? token_bits : {ENTRY_BITS{1'b0}};
       tc_p3 <= tc_p2;
       last_p3 <= last_p2;

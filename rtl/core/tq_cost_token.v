@@ -15,7 +15,8 @@ module tq_cost_token (
   localparam integer ENTRY_BITS = 8;
 
   localparam integer INDEX_BITS = 10;
-  localparam [INDEX_BITS-1:0] ENTRIES = TQ_TOKEN_ENTRIES[INDEX_BITS-1:0];
+  localparam integer INDEX_ENTRIES = 1 << INDEX_BITS;
+  localparam integer PAD_BITS = (INDEX_ENTRIES - TQ_TOKEN_ENTRIES) * ENTRY_BITS;
 
   input wire [TQ_CAT_W-1:0] in_cat;
   input wire [1:0] in_ctx;
@@ -26,9 +27,9 @@ module tq_cost_token (
   wire [INDEX_BITS-1:0] row = {5'd0, in_cat, in_ctx};
   wire [INDEX_BITS-1:0] index = (row << 4) + row + {5'd0, in_tc};
 
-  // Categories above 4 have no entries and read as zero
-  wire                  in_range = (index < ENTRIES);
+  // Indices past the table, categories above 4 among them, read as zero
+  wire [INDEX_ENTRIES*ENTRY_BITS-1:0] token_table = {{PAD_BITS{1'b0}}, ws_token};
 
-  assign token_bits = in_range ? ws_token[ENTRY_BITS*index+:ENTRY_BITS] : {ENTRY_BITS{1'b0}};
+  assign token_bits = token_table[ENTRY_BITS*index+:ENTRY_BITS];
 
 endmodule

@@ -197,8 +197,11 @@ module tq_ram_sp #(
 
 `else
 
-  // Storage
-  reg [WIDTH-1:0] mem[0:DEPTH-1];
+  // Storage spans the whole address space, as the macros do, so that no read
+  // of a depth short of a power of two passes the end of the array.
+  localparam integer WORDS = 1 << ADDR_W;
+
+  reg [WIDTH-1:0] mem[0:WORDS-1];
 
   // Read-first port, data one cycle after the request
   always @(posedge clk) begin

@@ -6,3 +6,7 @@
 // The last synchronizer flop is the engine's asynchronous reset and sits in a
 // clocked shift chain, which the lint reports as mixed use.
 lint_off -rule SYNCASYNCNET -file "*tq_rst_sync.v"
+
+// DEPTH picks the macro shape. The behavioural model spans the whole address
+// space and does not read it.
+lint_off -rule UNUSEDPARAM -file "*tq_ram_sp.v" -match "*DEPTH*"
