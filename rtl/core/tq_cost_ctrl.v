@@ -56,7 +56,6 @@ module tq_cost_ctrl (
   localparam integer THR2_EARLY = 0;
   localparam integer THR2_NBR_EXIT = 1;
 
-
   // MB states
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_START = 4'd1;
@@ -73,7 +72,6 @@ module tq_cost_ctrl (
   localparam [3:0] ST_GAP = 4'd12;
 
   reg inter_seen;
-
 
   // An aborted MB starts no further I16 mode, I4 block or inter candidate, lets the jobs in
   // flight finish, is decided as usual to free the losing buffers, and then returns its
@@ -228,10 +226,19 @@ module tq_cost_ctrl (
     end
   end
 
+  // I16 mode list
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      i16_list  <= {4{TQ_I16_DC}};
+      i16_count <= 3'd0;
+    end else if (mb_setup) begin
+      i16_list  <= list_next;
+      i16_count <= list_fill;
+    end
+  end
+
   always @(posedge clk) begin
     if (mb_setup) begin
-      i16_list <= list_next;
-      i16_count <= list_fill;
       lr_mb_i4 <= {
         {(COST_W - LR_FULL_W + TQ_LR_SHIFT) {1'b0}}, lr_mb_full[LR_FULL_W-1:TQ_LR_SHIFT]
       };
@@ -239,7 +246,7 @@ module tq_cost_ctrl (
     end
   end
 
-  // Policy of the MB; the exits exist only in the pruned policy
+  // MB policy, whose exits apply only in the pruned policy
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mb_pruned   <= 1'b0;
