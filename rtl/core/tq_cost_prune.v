@@ -76,7 +76,7 @@ module tq_cost_prune (
     end
   endfunction
 
-  // Position in the circular direction order 8, 1, 6, 4, 5, 0, 7, 3; DC has none
+  // Position in the circular direction order 8, 1, 6, 4, 5, 0, 7, 3 (DC has none)
   function automatic [3:0] direction;
     input [3:0] mode;
     begin
