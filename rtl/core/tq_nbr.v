@@ -103,32 +103,35 @@ module tq_nbr (
   localparam integer CR_LAST = CHROMA_W - PIX;  // 120
   localparam integer MV_LAST = CI_MV_LSB + 3 * TQ_MVP_W;  // block x = 3
   localparam integer CORNER_W = 3 * PIX + TQ_KIND_W + TQ_MVP_W;  // 54
+  localparam integer GEOM_W = 4;  // {C, D, B, A}
+  localparam integer WB_STATE_W = 2;
+  localparam integer FE_STEP_W = 2;
 
-  localparam [1:0] WB_IDLE = 2'd0;
-  localparam [1:0] WB_READ = 2'd1;
-  localparam [1:0] WB_WRITE = 2'd2;
+  localparam [WB_STATE_W-1:0] WB_IDLE = 2'd0;
+  localparam [WB_STATE_W-1:0] WB_READ = 2'd1;
+  localparam [WB_STATE_W-1:0] WB_WRITE = 2'd2;
 
-  localparam [1:0] FE_TOP = 2'd0;
-  localparam [1:0] FE_TOPRIGHT = 2'd1;
-  localparam [1:0] FE_TOPLEFT = 2'd2;
-  localparam [1:0] FE_LAST = 2'd3;
+  localparam [FE_STEP_W-1:0] FE_TOP = 2'd0;
+  localparam [FE_STEP_W-1:0] FE_TOPRIGHT = 2'd1;
+  localparam [FE_STEP_W-1:0] FE_TOPLEFT = 2'd2;
+  localparam [FE_STEP_W-1:0] FE_LAST = 2'd3;
 
   integer i;
 
   // ---------------------------------------------------------------------------
   // Slice tracking and availability by position
   // ---------------------------------------------------------------------------
-  reg [7:0] first_x_q;
-  reg [7:0] first_y_q;
+  reg [TQ_MBX_W-1:0] first_x_q;
+  reg [TQ_MBY_W-1:0] first_y_q;
   reg parity_q;
 
   wire pic_start = pre_s1_start & (pre_s1_mbx == 8'd0) & (pre_s1_mby == 8'd0);
   wire parity = parity_q ^ pic_start;
-  wire [7:0] first_x = pre_s1_slice ? pre_s1_mbx : first_x_q;
-  wire [7:0] first_y = pre_s1_slice ? pre_s1_mby : first_y_q;
-  wire [7:0] left_x = pre_s1_mbx - 8'd1;
-  wire [7:0] right_x = pre_s1_mbx + 8'd1;
-  wire [7:0] above_y = pre_s1_mby - 8'd1;
+  wire [TQ_MBX_W-1:0] first_x = pre_s1_slice ? pre_s1_mbx : first_x_q;
+  wire [TQ_MBY_W-1:0] first_y = pre_s1_slice ? pre_s1_mby : first_y_q;
+  wire [TQ_MBX_W-1:0] left_x = pre_s1_mbx - 8'd1;
+  wire [TQ_MBX_W-1:0] right_x = pre_s1_mbx + 8'd1;
+  wire [TQ_MBY_W-1:0] above_y = pre_s1_mby - 8'd1;
   wire has_left = (pre_s1_mbx != 8'd0);
   wire has_above = (pre_s1_mby != 8'd0);
   wire has_right = ({1'b0, pre_s1_mbx} + 9'd1) < pre_s1_width;
@@ -164,8 +167,8 @@ module tq_nbr (
   // ---------------------------------------------------------------------------
   reg [SLOTS-1:0] fetch_done_q;
   reg [SLOTS-1:0] fetch_pend_q;
-  reg [3:0] slot_geom_q[0:SLOTS-1];
-  reg [7:0] slot_mbx_q[0:SLOTS-1];
+  reg [GEOM_W-1:0] slot_geom_q[0:SLOTS-1];
+  reg [TQ_MBX_W-1:0] slot_mbx_q[0:SLOTS-1];
   reg [ROW_TAG_W-1:0] slot_row_q[0:SLOTS-1];
   reg [ROW_TAG_W-1:0] slot_above_q[0:SLOTS-1];
   reg [POS_TAG_W-1:0] slot_left_q[0:SLOTS-1];
@@ -175,9 +178,9 @@ module tq_nbr (
 
   reg fe_active_q;
   reg fe_slot_q;
-  reg [1:0] fe_step_q;
-  reg [3:0] fe_geom_q;
-  reg [7:0] fe_x_q;
+  reg [FE_STEP_W-1:0] fe_step_q;
+  reg [GEOM_W-1:0] fe_geom_q;
+  reg [TQ_MBX_W-1:0] fe_x_q;
   reg [LINE_AW-1:0] fe_addr_q;
   reg rd_top_q;
   reg rd_topright_q;
@@ -190,14 +193,14 @@ module tq_nbr (
   reg [LINE_DEPTH-1:0] written1_q;
 
   // Write-back state
-  reg [1:0] wb_state_q;
-  reg [7:0] wb_x_q;
+  reg [WB_STATE_W-1:0] wb_state_q;
+  reg [TQ_MBX_W-1:0] wb_x_q;
   reg [LUMA_W-1:0] wb_luma_q;
   reg [CHROMA_W-1:0] wb_chroma_q;
   reg [CI_W-1:0] wb_info_q;
 
   // Stage-2 MB
-  reg [7:0] s2_mbx_q;
+  reg [TQ_MBX_W-1:0] s2_mbx_q;
   reg [ROW_TAG_W-1:0] s2_row_q;
 
   wire ram_free = (wb_state_q == WB_IDLE);
@@ -569,7 +572,7 @@ module tq_nbr (
   localparam integer CTX_W = 4 + 3 * LUMA_W + TR_W + 2 * CROW_W + 2 * DATA_W + TQ_KIND_W +
       TQ_MVP_W + CORNER_W;
 
-  wire [3:0] live_geom = slot_geom_q[pre_s2_slot];
+  wire [GEOM_W-1:0] live_geom = slot_geom_q[pre_s2_slot];
   wire [ROW_TAG_W-1:0] live_above = slot_above_q[pre_s2_slot];
   wire [POS_TAG_W-1:0] live_left = slot_left_q[pre_s2_slot];
 

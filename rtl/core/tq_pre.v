@@ -112,15 +112,16 @@ module tq_pre (
   localparam integer BEAT_W = 6;
   localparam integer COUNT_W = 3;
   localparam integer QID_W = 2;
+  localparam integer STATE_W = 3;
   localparam [6:0] ROW_STEP = ROW_W[6:0];
 
   localparam [BEAT_W-1:0] LAST_PIX = PIX_BEATS[BEAT_W-1:0] - 1'b1;
 
-  localparam [2:0] SRC_DESC = 3'd0;
-  localparam [2:0] SRC_PIX = 3'd1;
-  localparam [2:0] SRC_SKIP = 3'd2;
-  localparam [2:0] SRC_WAIT = 3'd3;
-  localparam [2:0] SRC_DISCARD = 3'd4;
+  localparam [STATE_W-1:0] SRC_DESC = 3'd0;
+  localparam [STATE_W-1:0] SRC_PIX = 3'd1;
+  localparam [STATE_W-1:0] SRC_SKIP = 3'd2;
+  localparam [STATE_W-1:0] SRC_WAIT = 3'd3;
+  localparam [STATE_W-1:0] SRC_DISCARD = 3'd4;
 
   integer i;
 
@@ -147,7 +148,7 @@ module tq_pre (
   // ---------------------------------------------------------------------------
   // MB being filled
   // ---------------------------------------------------------------------------
-  reg [2:0] src_state_q;
+  reg [STATE_W-1:0] src_state_q;
   reg [BEAT_W-1:0] beat_q;
   reg mb_resp_q;
   reg mb_drop_q;
@@ -173,22 +174,22 @@ module tq_pre (
   reg cur_valid_q;
   reg cur_checked_q;
   reg cur_done_q;
-  reg [2:0] cur_stream_q;
-  reg [3:0] cur_tag_q;
-  reg [7:0] cur_next_x_q;
-  reg [7:0] cur_next_y_q;
+  reg [TQ_STREAM_W-1:0] cur_stream_q;
+  reg [TQ_TAG_W-1:0] cur_tag_q;
+  reg [TQ_MBX_W-1:0] cur_next_x_q;
+  reg [TQ_MBY_W-1:0] cur_next_y_q;
   reg req_valid_q;
-  reg [2:0] req_stream_q;
-  reg [3:0] req_tag_q;
+  reg [TQ_STREAM_W-1:0] req_stream_q;
+  reg [TQ_TAG_W-1:0] req_tag_q;
 
   // ---------------------------------------------------------------------------
   // Source acceptance
   // ---------------------------------------------------------------------------
   // Descriptor fields
-  wire [2:0] desc_stream = s_src_tdata[TQ_SD_STREAM_LSB+:TQ_STREAM_W];
-  wire [3:0] desc_tag = s_src_tdata[TQ_SD_TAG_LSB+:TQ_TAG_W];
-  wire [7:0] desc_mbx = s_src_tdata[TQ_SD_MBX_LSB+:TQ_MBX_W];
-  wire [7:0] desc_mby = s_src_tdata[TQ_SD_MBY_LSB+:TQ_MBY_W];
+  wire [TQ_STREAM_W-1:0] desc_stream = s_src_tdata[TQ_SD_STREAM_LSB+:TQ_STREAM_W];
+  wire [TQ_TAG_W-1:0] desc_tag = s_src_tdata[TQ_SD_TAG_LSB+:TQ_TAG_W];
+  wire [TQ_MBX_W-1:0] desc_mbx = s_src_tdata[TQ_SD_MBX_LSB+:TQ_MBX_W];
+  wire [TQ_MBY_W-1:0] desc_mby = s_src_tdata[TQ_SD_MBY_LSB+:TQ_MBY_W];
   wire desc_origin = (desc_mbx == 8'd0) & (desc_mby == 8'd0);
 
   // Descriptor against the aborted pictures and the current picture
@@ -314,9 +315,9 @@ module tq_pre (
   wire mb_good = ~mb_drop_q & ~mb_bad_q & ~mb_aborted;
 
   reg s1_start_q;
-  reg [1:0] s1_qid_q;
-  reg [8:0] s1_width_q;
-  reg [7:0] s1_height_q;
+  reg [QID_W-1:0] s1_qid_q;
+  reg [TQ_WIDTH_MB_W-1:0] s1_width_q;
+  reg [TQ_HEIGHT_MB_W-1:0] s1_height_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -530,14 +531,14 @@ module tq_pre (
   // ---------------------------------------------------------------------------
   // Aborted pictures, current picture and internal abort requests
   // ---------------------------------------------------------------------------
-  wire [7:0] resp_next_x = mb_x_q + 8'd1;
+  wire [TQ_MBX_W-1:0] resp_next_x = mb_x_q + 8'd1;
   wire resp_row_end = ({1'b0, resp_next_x} == regs_rsp_width);
   wire resp_last = resp_row_end & ({1'b0, mb_y_q} + 9'd1 == {1'b0, regs_rsp_height});
   wire       cur_resp = resp_take & mb_in_order_q & (mb_stream_q == cur_stream_q) &
       (mb_tag_q == cur_tag_q);
   wire       cur_abort = regs_abort_valid & (regs_abort_stream == cur_stream_q) &
       (regs_abort_tag == cur_tag_q);
-  wire [3:0] abort_latest_tag = regs_last_tag[{regs_abort_stream, 2'b00}+:TQ_TAG_W];
+  wire [TQ_TAG_W-1:0] abort_latest_tag = regs_last_tag[{regs_abort_stream, 2'b00}+:TQ_TAG_W];
   wire       abort_latest = regs_abort_valid & regs_tag_valid[regs_abort_stream] &
       (abort_latest_tag == regs_abort_tag);
 
@@ -610,11 +611,11 @@ module tq_pre (
   // ---------------------------------------------------------------------------
   // Events
   // ---------------------------------------------------------------------------
-  reg       ev_ignored_q;
-  reg       ev_missing_q;
-  reg       ev_framing_q;
-  reg       ev_malformed_q;
-  reg [2:0] ev_stream_q;
+  reg                   ev_ignored_q;
+  reg                   ev_missing_q;
+  reg                   ev_framing_q;
+  reg                   ev_malformed_q;
+  reg [TQ_STREAM_W-1:0] ev_stream_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

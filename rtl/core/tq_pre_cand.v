@@ -52,16 +52,17 @@ module tq_pre_cand (
   localparam integer SHAPE_W = 2;
   localparam integer HDR_MV_W = TQ_MAX_CANDS * TQ_MVP_W;
   localparam integer HDR_W = HDR_MV_W + SHAPE_W;  // {mvs, shape}
+  localparam integer STATE_W = 3;
 
   localparam [CAND_BEAT_W-1:0] LAST_PRED = PRED_BEATS[CAND_BEAT_W-1:0];
   localparam [COUNT_W-1:0] MAX_CANDS = TQ_MAX_CANDS[COUNT_W-1:0];
 
-  localparam [2:0] CAND_IDLE = 3'd0;
-  localparam [2:0] CAND_HEAD = 3'd1;
-  localparam [2:0] CAND_BODY = 3'd2;
-  localparam [2:0] CAND_STALE = 3'd3;
-  localparam [2:0] CAND_FLUSH = 3'd4;
-  localparam [2:0] CAND_DISCARD = 3'd5;
+  localparam [STATE_W-1:0] CAND_IDLE = 3'd0;
+  localparam [STATE_W-1:0] CAND_HEAD = 3'd1;
+  localparam [STATE_W-1:0] CAND_BODY = 3'd2;
+  localparam [STATE_W-1:0] CAND_STALE = 3'd3;
+  localparam [STATE_W-1:0] CAND_FLUSH = 3'd4;
+  localparam [STATE_W-1:0] CAND_DISCARD = 3'd5;
 
   // ---------------------------------------------------------------------------
   // Ports
@@ -110,7 +111,7 @@ module tq_pre_cand (
   // ---------------------------------------------------------------------------
   // Pairing state
   // ---------------------------------------------------------------------------
-  reg  [            2:0] cand_state_q;
+  reg  [    STATE_W-1:0] cand_state_q;
   reg  [    COUNT_W-1:0] cand_count_q;
   reg  [ CAND_IDX_W-1:0] cand_idx_q;
   reg  [CAND_BEAT_W-1:0] cand_beat_q;
@@ -166,15 +167,15 @@ module tq_pre_cand (
   // ---------------------------------------------------------------------------
   // Candidate pairing
   // ---------------------------------------------------------------------------
-  wire [2:0] group_stream = cand_head_data[TQ_GH_STREAM_LSB+:TQ_STREAM_W];
-  wire [3:0] group_tag = cand_head_data[TQ_GH_TAG_LSB+:TQ_TAG_W];
-  wire [7:0] group_x = cand_head_data[TQ_GH_MBX_LSB+:TQ_MBX_W];
-  wire [7:0] group_y = cand_head_data[TQ_GH_MBY_LSB+:TQ_MBY_W];
-  wire [2:0] group_count = cand_head_data[TQ_GH_COUNT_LSB+:COUNT_W];
+  wire [TQ_STREAM_W-1:0] group_stream = cand_head_data[TQ_GH_STREAM_LSB+:TQ_STREAM_W];
+  wire [TQ_TAG_W-1:0] group_tag = cand_head_data[TQ_GH_TAG_LSB+:TQ_TAG_W];
+  wire [TQ_MBX_W-1:0] group_x = cand_head_data[TQ_GH_MBX_LSB+:TQ_MBX_W];
+  wire [TQ_MBY_W-1:0] group_y = cand_head_data[TQ_GH_MBY_LSB+:TQ_MBY_W];
+  wire [COUNT_W-1:0] group_count = cand_head_data[TQ_GH_COUNT_LSB+:COUNT_W];
 
-  wire [3:0] group_latest = regs_last_tag[{group_stream, 2'b00}+:TQ_TAG_W];
-  wire [3:0] group_abort_tag = abort_tags[{group_stream, 2'b00}+:TQ_TAG_W];
-  wire [3:0] group_age = group_latest - group_tag;
+  wire [TQ_TAG_W-1:0] group_latest = regs_last_tag[{group_stream, 2'b00}+:TQ_TAG_W];
+  wire [TQ_TAG_W-1:0] group_abort_tag = abort_tags[{group_stream, 2'b00}+:TQ_TAG_W];
+  wire [TQ_TAG_W-1:0] group_age = group_latest - group_tag;
   wire group_same_pic = (group_stream == mb_stream) & (group_tag == mb_tag);
   wire group_names_mb = group_same_pic & (group_x == mb_x) & (group_y == mb_y);
   wire group_before = (group_y < mb_y) | ((group_y == mb_y) & (group_x < mb_x));
