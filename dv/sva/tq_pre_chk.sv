@@ -313,7 +313,10 @@ module tq_pre_cand_chk (
     input logic         cand_head_last,
     input logic         cand_skid_valid,
     input logic         body_pred,
-    input logic [  6:0] cand_addr_q
+    input logic [  6:0] cand_addr_q,
+    input logic         fill_slot,
+    input logic         s2_slot,
+    input logic         inter_cand_rd
 );
 
   a_cand_ready_flop :
@@ -337,6 +340,12 @@ module tq_pre_cand_chk (
   assert property (@(posedge clk) disable iff (!rst_n) body_pred |-> cand_addr_q < 7'd96)
   else $error("candidate beat past the buffer");
 
+  // A write to the RAM of the stage-2 slot would silently drop the read that meets it
+  a_cand_read_not_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inter_cand_rd |-> !(body_pred && fill_slot == s2_slot))
+  else $error("candidate read met a write to the same slot");
+
   c_cand_skid_full :
   cover property (@(posedge clk) disable iff (!rst_n) cand_skid_valid && s_cand_tvalid);
   c_cand_full_rate :
@@ -357,7 +366,10 @@ bind tq_pre_cand tq_pre_cand_chk u_tq_pre_cand_chk (
     .cand_head_last (cand_head_last),
     .cand_skid_valid(cand_skid_valid),
     .body_pred      (body_pred),
-    .cand_addr_q    (cand_addr_q)
+    .cand_addr_q    (cand_addr_q),
+    .fill_slot      (fill_slot),
+    .s2_slot        (s2_slot),
+    .inter_cand_rd  (inter_cand_rd)
 );
 
 // -----------------------------------------------------------------------------
