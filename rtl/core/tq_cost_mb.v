@@ -112,14 +112,23 @@ module tq_cost_mb (
     // I_NxN sits below I_16x16 in the tie order. A chain cut by early
     // termination leaves I_16x16 as the intra choice.
     if (st_intra) begin
-      choose_i4  <= i4_wins;
       intra_cost <= i4_wins ? mb_cost_i4 : mb_cost_i16;
       intra_type <= i4_wins ? TQ_MB_I4 : TQ_MB_I16;
     end
     if (st_choose) begin
-      choose_inter <= inter_wins;
-      win_cost     <= inter_wins ? inter_p_cost : intra_cost;
-      win_type     <= inter_wins ? inter_p_type : intra_type;
+      win_cost <= inter_wins ? inter_p_cost : intra_cost;
+      win_type <= inter_wins ? inter_p_type : intra_type;
+    end
+  end
+
+  // Intra and inter choices
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      choose_i4    <= 1'b0;
+      choose_inter <= 1'b0;
+    end else begin
+      if (st_intra) choose_i4 <= i4_wins;
+      if (st_choose) choose_inter <= inter_wins;
     end
   end
 
