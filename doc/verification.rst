@@ -758,21 +758,19 @@ Table 11. Coverage of ``rtl/core``.
 ================ ======== ========================= ==================
 Figure           Target   Measured                  Run
 ================ ======== ========================= ==================
-Lines            90%      99.0% (3,649 of 3,685)    ``make coverage``
-Branches         90%      98.7% (1,823 of 1,847)    ``make coverage``
+Lines            90%      99.4% (3,669 of 3,691)    ``make coverage``
+Branches         90%      98.8% (1,836 of 1,859)    ``make coverage``
 Test-plan points all 41   41 of 41                  ``make coverage``
 ================ ======== ========================= ==================
 
-The run took 6.4 minutes of wall time and 11 minutes of processor time with
-two jobs. Every run of the lists passed, the pruned-policy runs included.
-The most missed lines are in ``tq_pre_spp`` (14, the constant function of
-its difference terms, which runs only at elaboration and is not yet
-excluded), ``tq_nbr`` (7, the
+The run took 16 minutes of wall time with two jobs, 10 of them for the
+build, on a machine loaded by other work. Every run of the lists passed, the
+pruned-policy runs included. The most missed lines are in ``tq_nbr`` (7, the
 forwarding of a write-back into the top-row registers), ``tq_cost_ctrl``
-(4, the stage-2 drop of an aborted MB) and ``tq_out`` (4, the stage-3 drop
-of an aborted MB, which the formatter's cover task reaches). The simulator's
-regression is not measured, because the simulator counts no line or branch
-coverage.
+(4, the stage-2 drop of an aborted MB), ``tq_out`` (4, the stage-3 drop of
+an aborted MB, which the formatter's cover task reaches) and ``tq_tqr_dc``
+(3, the arm of the largest DC scaling shift). The simulator's regression is
+not measured, because the simulator counts no line or branch coverage.
 
 Table 12 lists the exclusions (``dv/coverage/exclusions.vlt``).
 
@@ -786,6 +784,9 @@ Points                     Reason
                            tree
 ``mode_tap`` in            constant function, evaluated only at
 ``tq_ipred_i4``            elaboration for the tap table
+``term_pixels`` in         constant function, evaluated only at
+``tq_pre_spp``             elaboration for the pixel pairs of the SPP
+                           terms
 ``default`` arm of the     the register file enables a bank write only
 bank write in              for the nine scalar indices, each with its
 ``tq_regs_bank``           own arm
