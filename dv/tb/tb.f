@@ -11,6 +11,7 @@ dv/sva/tq_nbr_chk.sv
 dv/sva/tq_ipred_chk.sv
 dv/sva/tq_tqr_chk.sv
 dv/sva/tq_cost_chk.sv
+dv/sva/tq_cost_i4_chk.sv
 dv/sva/tq_cost_satd_chk.sv
 dv/sva/tq_inter_chk.sv
 dv/sva/tq_pool_chk.sv

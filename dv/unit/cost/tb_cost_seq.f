@@ -24,6 +24,7 @@ rtl/core/tq_cost_ctrl.v
 rtl/core/tq_cost.v
 rtl/core/tq_pool.v
 dv/sva/tq_cost_chk.sv
+dv/sva/tq_cost_i4_chk.sv
 dv/sva/tq_cost_satd_chk.sv
 dv/sva/tq_tqr_chk.sv
 dv/sva/tq_ipred_chk.sv

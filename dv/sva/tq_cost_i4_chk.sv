@@ -1,0 +1,84 @@
+// =============================================================================
+// tq_cost_i4_chk.sv : mode range checks of the I4 chain
+// =============================================================================
+
+module tq_cost_i4_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        i4_issue,
+    input logic [ 3:0] i4_iss_mode,
+    input logic        lev_valid,
+    input logic [15:0] lev_tag,
+    input logic        rec_valid,
+    input logic [15:0] rec_tag,
+    input logic        rate_valid,
+    input logic [15:0] rate_tag,
+    input logic        ssd_valid,
+    input logic [15:0] ssd_tag,
+    input logic        mb_valid,
+    input logic [ 3:0] mb_mode,
+    input logic        j_valid,
+    input logic [ 3:0] j_mode
+);
+
+  `include "tq_stage2.vh"
+
+  localparam int I4_MODES = 9;
+  localparam int MODE_LSB = TQ_ITAG_MODE_LSB;
+  localparam int I16_BIT = TQ_ITAG_I16;
+
+  // The per-mode arrays hold nine entries and read as zero past them, so every
+  // I4 result must name one of the nine modes
+  a_issue_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) i4_issue |-> i4_iss_mode < I4_MODES)
+  else $error("I4 mode %0d issued", $sampled(i4_iss_mode));
+
+  a_lev_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lev_valid && !lev_tag[I16_BIT] |-> lev_tag[MODE_LSB+:TQ_ITAG_MODE_W] < I4_MODES)
+  else $error("I4 levels tagged with mode %0d", $sampled(lev_tag[MODE_LSB+:TQ_ITAG_MODE_W]));
+
+  a_rec_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid && !rec_tag[I16_BIT] |-> rec_tag[MODE_LSB+:TQ_ITAG_MODE_W] < I4_MODES)
+  else
+    $error("I4 reconstruction tagged with mode %0d", $sampled(rec_tag[MODE_LSB+:TQ_ITAG_MODE_W]));
+
+  a_rate_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rate_valid && !rate_tag[I16_BIT] |-> rate_tag[MODE_LSB+:TQ_ITAG_MODE_W] < I4_MODES)
+  else $error("I4 rate tagged with mode %0d", $sampled(rate_tag[MODE_LSB+:TQ_ITAG_MODE_W]));
+
+  a_ssd_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ssd_valid && !ssd_tag[I16_BIT] |-> ssd_tag[MODE_LSB+:TQ_ITAG_MODE_W] < I4_MODES)
+  else $error("I4 SSD tagged with mode %0d", $sampled(ssd_tag[MODE_LSB+:TQ_ITAG_MODE_W]));
+
+  a_lr_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) mb_valid |-> mb_mode < I4_MODES)
+  else $error("I4 lambda-rate product stored for mode %0d", $sampled(mb_mode));
+
+  a_j_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) j_valid |-> j_mode < I4_MODES)
+  else $error("I4 cost formed for mode %0d", $sampled(j_mode));
+
+endmodule
+
+bind tq_cost_i4 tq_cost_i4_chk u_tq_cost_i4_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .i4_issue   (i4_issue),
+    .i4_iss_mode(i4_iss_mode),
+    .lev_valid  (lev_valid),
+    .lev_tag    (lev_tag),
+    .rec_valid  (rec_valid),
+    .rec_tag    (rec_tag),
+    .rate_valid (rate_valid),
+    .rate_tag   (rate_tag),
+    .ssd_valid  (ssd_valid),
+    .ssd_tag    (ssd_tag),
+    .mb_valid   (mb_valid),
+    .mb_mode    (mb_mode),
+    .j_valid    (j_valid),
+    .j_mode     (j_mode)
+);
