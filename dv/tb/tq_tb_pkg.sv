@@ -26,6 +26,7 @@ package tq_tb_pkg;
   `include "tq_tb_sb.svh"
   `include "tq_tb_env.svh"
   typedef class tq_abort_out_tests;
+  typedef class tq_probe_tests;
   `include "tq_tb_tests.svh"
   `include "tq_tb_me.svh"
   `include "tq_tb_tests_ctrl.svh"
@@ -33,5 +34,6 @@ package tq_tb_pkg;
   `include "tq_tb_tests_switch.svh"
   `include "tq_tb_tests_switch_pruned.svh"
   `include "tq_tb_tests_abort_out.svh"
+  `include "tq_tb_tests_probe.svh"
 
 endpackage

@@ -1,0 +1,371 @@
+// =============================================================================
+// tq_tb_tests_probe.svh : constrained-random mix of streams, faults and resets
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Knobs
+// -----------------------------------------------------------------------------
+class tq_probe_knobs;
+  int pics        = 16;
+  int streams     = 3;
+  int w_min       = 4;
+  int w_max       = 8;
+  int h_min       = 1;
+  int h_max       = 3;
+  int wide_pct    = 10;     // chance of a size drawn over the whole range
+  int p_pct       = 60;
+  int pruned_pct  = 30;
+  int slice_mode  = -1;     // 0 none, 1 random, 2 every MB, 3 row starts, -1 drawn
+  int qp_mode     = -1;     // 0 flat, 1 spread, 2 QP 0 and 51 alternating, -1 drawn
+  int ignored_pct = 10;     // candidates sent with an I picture
+  int fault_pct   = 0;      // chance per MB of a group fault
+  int abort_pct   = 0;      // chance per picture of an abort
+  int abort_max   = 6000;   // latest abort, cycles after the picture start
+  int reset_pct   = 0;      // chance per picture that a reset is armed
+  int reset_max   = 30000;
+  bit ready_drawn = 1'b0;   // output backpressure drawn per picture
+  bit framing_i   = 1'b0;   // framing faults in I pictures too
+
+  function void from_plusargs();
+    void'($value$plusargs("PICS=%d", pics));
+    void'($value$plusargs("STREAMS=%d", streams));
+    void'($value$plusargs("W_MIN=%d", w_min));
+    void'($value$plusargs("W_MAX=%d", w_max));
+    void'($value$plusargs("H_MIN=%d", h_min));
+    void'($value$plusargs("H_MAX=%d", h_max));
+    void'($value$plusargs("WIDE_PCT=%d", wide_pct));
+    void'($value$plusargs("P_PCT=%d", p_pct));
+    void'($value$plusargs("PRUNED_PCT=%d", pruned_pct));
+    void'($value$plusargs("SLICE_MODE=%d", slice_mode));
+    void'($value$plusargs("QP_MODE=%d", qp_mode));
+    void'($value$plusargs("IGNORED_PCT=%d", ignored_pct));
+    void'($value$plusargs("FAULT_PCT=%d", fault_pct));
+    void'($value$plusargs("ABORT_PCT=%d", abort_pct));
+    void'($value$plusargs("ABORT_MAX=%d", abort_max));
+    void'($value$plusargs("RESET_PCT=%d", reset_pct));
+    void'($value$plusargs("RESET_MAX=%d", reset_max));
+    ready_drawn = $test$plusargs("READY_DRAWN");
+    framing_i   = $test$plusargs("FRAMING_I");
+    if (streams < 1) streams = 1;
+    if (streams > 8) streams = 8;
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Tests
+// -----------------------------------------------------------------------------
+class tq_probe_tests extends tq_ctrl_tests;
+  tq_probe_knobs pk;
+  int            used       [$];  // streams in use
+  int            faults     [5];  // missing, framing, stale, ignored, abort
+  int            resets;
+  int            slice_pics [4];
+  int            qp_pics    [3];
+  int            width_low = 256;
+  int            width_high;
+  int            aborts_waiting;
+
+  function new(tq_env env);
+    super.new(env);
+    pk = new();
+    pk.from_plusargs();
+  endfunction
+
+  static task launch(tq_env env, string name);
+    tq_probe_tests t = new(env);
+    case (name)
+      "rand_probe":      t.rand_probe();
+      "cand_framing_i":  t.cand_framing_i();
+      default:           tq_tb_report::note_fail({"unknown probe test '", name, "'"});
+    endcase
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Picture drawing
+  // ---------------------------------------------------------------------------
+  function int draw_size(int low, int high, int narrow_high);
+    if (high > narrow_high && tq_stim::urange(0, 99) >= pk.wide_pct)
+      return tq_stim::urange(low, (narrow_high < low) ? low : narrow_high);
+    return tq_stim::urange(low, high);
+  endfunction
+
+  function tq_bank_cfg probe_cfg(int ptype);
+    tq_bank_cfg cfg;
+    int         width = draw_size(pk.w_min, pk.w_max, 8);
+    int         height = draw_size(pk.h_min, pk.h_max, 3);
+    int         policy = (tq_stim::urange(0, 99) < pk.pruned_pct) ? 1 : 0;
+    cfg = new_cfg(tq_stim::urange(0, 3), width, height, tq_stim::urange(0, 51), ptype, policy);
+    if (cfg.policy == 1 && tq_stim::urange(0, 1) == 0) cfg.recommended_thresholds();
+    cfg.cb_qp_offset = tq_stim::urange(-12, 12);
+    cfg.cr_qp_offset = tq_stim::urange(-12, 12);
+    if (width < width_low) width_low = width;
+    if (width > width_high) width_high = width;
+    return cfg;
+  endfunction
+
+  function void shape_picture(tq_picture pic);
+    int slice = (pk.slice_mode >= 0) ? pk.slice_mode : tq_stim::urange(0, 3);
+    int qp = (pk.qp_mode >= 0) ? pk.qp_mode : tq_stim::urange(0, 2);
+    slice_pics[slice]++;
+    qp_pics[qp]++;
+    case (slice)
+      1: tq_stim::randomize_slices(pic, tq_stim::urange(1, 50));
+      2: foreach (pic.mbs[i]) pic.mbs[i].slice_start = 1;
+      3: foreach (pic.mbs[i]) pic.mbs[i].slice_start = (pic.mbs[i].mbx == 0);
+      default: ;
+    endcase
+
+    // QP 0 and 51 side by side in every row
+    case (qp)
+      1: tq_stim::randomize_qp(pic, tq_stim::urange(1, 26));
+      2: foreach (pic.mbs[i]) pic.mbs[i].qp_delta = (tq_stim::urange(0, 1) == 0) ? -26 : 25;
+      default: ;
+    endcase
+    if (pic.cfg.pic_type == 1 || tq_stim::urange(0, 99) < pk.ignored_pct)
+      tq_stim::add_cands(pic, -1);
+  endfunction
+
+  // Group of an older picture of the stream, which stage 1 must discard
+  function tq_packet#(128) stale_group(tq_mb_in mb);
+    tq_packet #(128) cp;
+    tq_mb_in old = tq_stim::new_mb(mb.stream, (mb.tag + 16 - tq_stim::urange(1, 6)) % 16,
+                                   tq_stim::urange(0, 7), tq_stim::urange(0, 2));
+    tq_stim::fill(old, CONTENT_RANDOM);
+    tq_stim::make_cands(old, tq_stim::urange(0, 2));
+    cp = new();
+    old.cand_beats(cp.beats);
+    cp.group = tq_env::group_of(old);
+    return cp;
+  endfunction
+
+  // A group whose count and length disagree, in one of the framing kinds of
+  // cand_framing
+  function tq_packet#(128) framing_group(tq_mb_in mb);
+    return framing_kind(mb, tq_stim::urange(0, 6));
+  endfunction
+
+  function tq_packet#(128) framing_kind(tq_mb_in mb, int kind);
+    tq_packet #(128) cp;
+    $display("framing kind %0d for stream %0d tag %0d MB (%0d,%0d)", kind, mb.stream, mb.tag,
+             mb.mbx, mb.mby);
+    case (kind)
+      0: begin
+        cp = bad_group(mb, 2);
+        cp.beats = cp.beats[0:25];
+      end
+      1: begin
+        cp = bad_group(mb, 2);
+        set_count(cp, 1);
+      end
+      2: begin
+        cp = bad_group(mb, 2);
+        set_count(cp, tq_stim::urange(5, 7));
+      end
+      3: begin
+        cp = bad_group(mb, 0);
+        set_count(cp, tq_stim::urange(1, 7));
+      end
+      4: begin
+        cp = bad_group(mb, 1);
+        set_count(cp, 0);
+      end
+      5: begin
+        cp = bad_group(mb, tq_stim::urange(1, 3));
+        for (int k = 0; k < tq_stim::urange(1, 30); k++) cp.beats.push_back(cp.beats[k+1]);
+      end
+      default: begin
+        cp = bad_group(mb, tq_stim::urange(1, 4));
+        for (int k = 0; k < tq_stim::urange(1, 20); k++) cp.beats.delete(2);
+      end
+    endcase
+    return cp;
+  endfunction
+
+  // Queues a picture with faults in its candidate groups. The group of the
+  // last MB is never left out, because its loss is seen only when a later
+  // group arrives and the scoreboard pairs at the descriptor.
+  function void send_probe(tq_picture pic);
+    foreach (pic.mbs[i]) begin
+      tq_mb_in mb = pic.mbs[i];
+      int      fault = (tq_stim::urange(0, 99) < pk.fault_pct) ? tq_stim::urange(0, 2) : -1;
+      if (fault == 0 && i == pic.mbs.size() - 1) fault = 1;
+      if (fault == 1 && pic.cfg.pic_type == 0 && !pk.framing_i) fault = 2;
+      if (fault >= 0)
+        $display("rand_probe: stream %0d tag %0d MB (%0d,%0d) group %s", mb.stream, mb.tag, mb.mbx,
+                 mb.mby, (fault == 0) ? "left out" : (fault == 1) ? "with bad framing" :
+                 "behind a stale group");
+      env.send_source(mb);
+      case (fault)
+        0: faults[0]++;
+        1: begin
+          env.send_group_packet(framing_group(mb));
+          faults[1]++;
+        end
+        2: begin
+          env.send_group_packet(stale_group(mb));
+          env.send_group(mb);
+          faults[2]++;
+        end
+        default: env.send_group(mb);
+      endcase
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // cand_framing_i: groups with wrong framing bound to MBs of I pictures
+  // ---------------------------------------------------------------------------
+  // The framing rule holds for every bound group, so such an MB carries NOCAND
+  // and sets CAND_FRAMING, in I pictures as in P pictures.
+  task cand_framing_i();
+    tq_bank_cfg cfg = new_cfg(0, 5, 2, 30, 0);
+    tq_bank_cfg cfg_p = new_cfg(1, 5, 1, 30, 1);
+    tq_picture  pic;
+    int         planned = 0;
+
+    setup_stream(0);
+    env.fw.load(0, cfg);
+    clear_err();
+    pic = tq_stim::picture(0, env.next_tag(0), cfg, CONTENT_MIXED);
+    tq_stim::add_cands(pic, -1);
+    foreach (pic.mbs[i]) begin
+      env.send_source(pic.mbs[i]);
+      if (i >= 1 && i <= 7) begin
+        env.send_group_packet(framing_kind(pic.mbs[i], i - 1));
+        planned++;
+      end else begin
+        env.send_group(pic.mbs[i]);
+      end
+    end
+    env.drain();
+    tq_tb_report::check(
+        env.sb.pair_framing == planned, $sformatf(
+        "%0d groups with wrong framing bound, %0d sent", env.sb.pair_framing, planned));
+    check_err(TB_ERR_CAND_FRAMING, "groups with wrong framing in an I picture");
+
+    // clean P picture after them
+    env.fw.load(0, cfg_p);
+    pic = tq_stim::picture(0, env.next_tag(0), cfg_p, CONTENT_MIXED);
+    tq_stim::add_cands(pic, -1);
+    env.send(pic);
+    env.drain();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Aborts at random cycles
+  // ---------------------------------------------------------------------------
+  task abort_later(int stream, int tag);
+    int guard = 0;
+    while (!(env.sb.st[stream].pic_started && env.sb.st[stream].tag == tag) && guard < 400000) begin
+      @(posedge sys.clk);
+      guard++;
+    end
+    env.cycles(tq_stim::urange(0, pk.abort_max));
+
+    // now and then a tag that may name no open picture
+    if (tq_stim::urange(0, 4) == 0) tag = tq_stim::urange(0, 15);
+    write_abort(stream, tag);
+    faults[4]++;
+    aborts_waiting--;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Picture traffic
+  // ---------------------------------------------------------------------------
+  task one_picture(int n);
+    int         stream = used[tq_stim::urange(0, used.size() - 1)];
+    int         ptype = (tq_stim::urange(0, 99) < pk.p_pct) ? 1 : 0;
+    tq_bank_cfg cfg = probe_cfg(ptype);
+    tq_picture  pic;
+
+    if (pk.ready_drawn) begin
+      env.knobs.rec_ready_pct  = tq_stim::urange(5, 100);
+      env.knobs.pix_ready_pct  = tq_stim::urange(5, 100);
+      env.knobs.stall_permille = tq_stim::urange(0, 4);
+    end
+    env.fw.load(stream, cfg);
+    pic = tq_stim::picture(stream, env.next_tag(stream), cfg, CONTENT_MIXED);
+    shape_picture(pic);
+    if (pic.cfg.pic_type == 0 && pic.mbs[0].ncand > 0) faults[3]++;
+    send_probe(pic);
+    if (tq_stim::urange(0, 99) < pk.abort_pct) begin
+      aborts_waiting++;
+      fork
+        abort_later(stream, pic.tag);
+      join_none
+    end
+    $display("rand_probe: picture %0d stream %0d tag %0d %0dx%0d %s policy %0d QP %0d", n, stream,
+             pic.tag, cfg.width_mbs, cfg.height_mbs, tq_tb_report::choose(
+             ptype == 1, "P", "I"), cfg.policy, cfg.pic_qp);
+  endtask
+
+  // Reset at a random point of the traffic. The firmware and the drivers
+  // restart from nothing, and every stream is enabled again.
+  task probe_reset();
+    resets++;
+    aborts_waiting = 0;
+    env.apb.idle();
+    env.apb.busy       = 1'b0;
+    env.src.flush_req  = 1'b1;
+    env.cand.flush_req = 1'b1;
+    $display("rand_probe: reset %0d at cycle %0d, source beat %0d, candidate beat %0d", resets,
+             sys.cycle, env.src.beat, env.cand.beat);
+    assert_reset(tq_stim::urange(1, 20));
+    repeat (tq_stim::urange(0, 3)) @(posedge sys.clk);
+    foreach (used[k]) setup_stream(used[k]);
+  endtask
+
+  task rand_probe();
+    int n = 0;
+    int pool[8] = '{0, 1, 2, 3, 4, 5, 6, 7};
+    pool.shuffle();
+    for (int k = 0; k < pk.streams; k++) used.push_back(pool[k]);
+    foreach (used[k]) setup_stream(used[k]);
+
+    while (n < pk.pics) begin
+      bit fired = 1'b0;
+      bit armed = tq_stim::urange(0, 99) < pk.reset_pct;
+      int delay = tq_stim::urange(100, pk.reset_max);
+      fork
+        begin
+          fork
+            begin
+              while (n < pk.pics) begin
+                one_picture(n);
+                n++;
+              end
+              while (aborts_waiting > 0) @(posedge sys.clk);
+            end
+            if (armed) begin
+              env.cycles(delay);
+              fired = 1'b1;
+            end else begin
+              forever @(posedge sys.clk);
+            end
+          join_any
+          disable fork;
+        end
+      join
+      if (fired) probe_reset();
+    end
+    env.drain();
+
+    $display("rand_probe: streams %0d, %0d pictures, widths %0d to %0d, %0d resets", used.size(),
+             pk.pics, width_low, width_high, resets);
+    $display("rand_probe: slices none %0d random %0d every MB %0d row %0d; QP flat %0d spread %0d 0/51 %0d",
+             slice_pics[0], slice_pics[1], slice_pics[2], slice_pics[3], qp_pics[0], qp_pics[1],
+             qp_pics[2]);
+    $display("rand_probe: groups left out %0d, framing %0d, stale %0d, I pictures with candidates %0d, aborts %0d",
+             faults[0], faults[1], faults[2], faults[3], faults[4]);
+    $display("rand_probe: %0d MBs without a group, %0d with bad framing, %0d stale groups, %0d aborts taken, %0d ignored",
+             env.sb.pair_missing, env.sb.pair_framing, env.sb.groups_stale,
+             env.sb.abort_gen.num(), env.sb.aborts_ignored);
+    tq_tb_report::check(env.sb.recs_checked > 0, "no record compared");
+
+    // the scoreboard checks every flag that an event has set since the last clear
+    begin
+      bit [31:0] value;
+      read_err(value);
+      $display("rand_probe: ERR 0x%03h at the end", value);
+    end
+  endtask
+endclass
