@@ -21,7 +21,7 @@ class tq_probe_knobs;
   int fault_pct   = 0;      // chance per MB of a group fault
   int abort_pct   = 0;      // chance per picture of an abort
   int abort_max   = 6000;   // latest abort, cycles after the picture start
-  int reset_pct   = 0;      // chance per picture that a reset is armed
+  int resets      = 0;      // resets at random points of the traffic
   int reset_max   = 30000;
   bit ready_drawn = 1'b0;   // output backpressure drawn per picture
   bit framing_i   = 1'b0;   // framing faults in I pictures too
@@ -42,7 +42,7 @@ class tq_probe_knobs;
     void'($value$plusargs("FAULT_PCT=%d", fault_pct));
     void'($value$plusargs("ABORT_PCT=%d", abort_pct));
     void'($value$plusargs("ABORT_MAX=%d", abort_max));
-    void'($value$plusargs("RESET_PCT=%d", reset_pct));
+    void'($value$plusargs("RESETS=%d", resets));
     void'($value$plusargs("RESET_MAX=%d", reset_max));
     ready_drawn = $test$plusargs("READY_DRAWN");
     framing_i   = $test$plusargs("FRAMING_I");
@@ -321,9 +321,9 @@ class tq_probe_tests extends tq_ctrl_tests;
     for (int k = 0; k < pk.streams; k++) used.push_back(pool[k]);
     foreach (used[k]) setup_stream(used[k]);
 
-    while (n < pk.pics) begin
+    while (n < pk.pics || env.busy()) begin
       bit fired = 1'b0;
-      bit armed = tq_stim::urange(0, 99) < pk.reset_pct;
+      bit armed = resets < pk.resets;
       int delay = tq_stim::urange(100, pk.reset_max);
       fork
         begin
@@ -334,6 +334,7 @@ class tq_probe_tests extends tq_ctrl_tests;
                 n++;
               end
               while (aborts_waiting > 0) @(posedge sys.clk);
+              env.drain();
             end
             if (armed) begin
               env.cycles(delay);
