@@ -76,6 +76,7 @@ class tq_probe_tests extends tq_ctrl_tests;
     case (name)
       "rand_probe":      t.rand_probe();
       "cand_framing_i":  t.cand_framing_i();
+      "regs_edges":      t.regs_edges();
       default:           tq_tb_report::note_fail({"unknown probe test '", name, "'"});
     endcase
   endtask
@@ -245,6 +246,161 @@ class tq_probe_tests extends tq_ctrl_tests;
     // clean P picture after them
     env.fw.load(0, cfg_p);
     pic = tq_stim::picture(0, env.next_tag(0), cfg_p, CONTENT_MIXED);
+    tq_stim::add_cands(pic, -1);
+    env.send(pic);
+    env.drain();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // regs_edges: misaligned addresses, strobes, write-only reads and reset
+  // ---------------------------------------------------------------------------
+  // Every access here is also checked by the scoreboard, which treats an
+  // address with bits 1:0 set as unmapped and a write with a strobe low as
+  // ignored, so that a commit, an abort or a table write taken by the engine
+  // shows as a mismatch of its mirror.
+  task raw_write(bit [16:0] addr, bit [31:0] data, bit [3:0] strb, string what);
+    bit [31:0] unused;
+    bit        err;
+    env.apb.access(1'b1, addr, data, strb, unused, err);
+    tq_tb_report::check(err, $sformatf("%s: write 0x%05h strobes %h without PSLVERR", what, addr,
+                                       strb));
+  endtask
+
+  task expect_word(bit [16:0] addr, bit [31:0] expected, string what);
+    bit [31:0] value;
+    env.fw.read(addr, value);
+    tq_tb_report::check(value == expected, $sformatf(
+                        "%s: 0x%05h reads 0x%08h, expected 0x%08h", what, addr, value, expected));
+  endtask
+
+  task expect_flags(bit reject, string what);
+    bit [31:0] value;
+    read_err(value);
+    tq_tb_report::check(value[7] != reject && value[6] == reject, $sformatf(
+                        "%s: ERR 0x%03h, expected %s", what, value, tq_tb_report::choose(
+                        reject, "WRITE_REJECT alone", "BAD_ADDRESS alone")));
+    env.fw.read(tq_regmap::stream_reg(0, 'h0C), value);
+    tq_tb_report::check(value[0] == reject, $sformatf(
+                        "%s: S_ERR 0x%08h, expected WRITE_REJECT %0d", what, value, reject));
+    env.fw.write(tq_regmap::stream_reg(0, 'h0C), 32'h7);
+    clear_err();
+  endtask
+
+  task regs_edges();
+    tq_bank_cfg        cfg = new_cfg(1, 4, 2, 30, 1);
+    tq_bank_cfg        next = new_cfg(0, 4, 2, 34, 1);
+    tq_picture         pic;
+    bit         [31:0] value;
+    bit         [31:0] perf_before;
+    bit         [31:0] saved[8];
+    int                active;
+    int                shadow;
+    int                words[8] = '{'h000, 'h07F, 'h120, 'h13D, 'h150, 'h16F, 'h1C8, 'h1EF};
+
+    setup_stream(0);
+    env.fw.load(0, cfg);
+    pic = tq_stim::picture(0, env.next_tag(0), cfg, CONTENT_MIXED);
+    tq_stim::add_cands(pic, -1);
+    env.send(pic);
+    env.drain();
+    active = env.sb.st[0].active_bank;
+    shadow = env.sb.st[0].shadow_bank;
+    env.fw.program_bank(shadow, next);
+    clear_err();
+
+    // reads of misaligned addresses return zero with PSLVERR
+    foreach (words[i]) begin
+      env.fw.read(tq_regmap::table_word(active, words[i]) + 17'(1 + i % 3), value, 1'b1);
+      env.fw.read(tq_regmap::bank_reg(active, i) + 17'(1 + i % 3), value, 1'b1);
+    end
+    env.fw.read(17'h00001, value, 1'b1);
+    env.fw.read(17'h00006, value, 1'b1);
+    env.fw.read(tq_regmap::stream_reg(0, 'h0B), value, 1'b1);
+
+    // write-only registers read as zero without an error
+    foreach (saved[i]) saved[i] = 0;
+    env.fw.read(tq_regmap::stream_reg(0, 'h04), saved[0]);
+    env.fw.read(17'h00014, saved[1]);
+    env.fw.read(17'h00030, saved[2]);
+    tq_tb_report::check(saved[0] == 0 && saved[1] == 0 && saved[2] == 0, $sformatf(
+                        "write-only registers read 0x%08h 0x%08h 0x%08h", saved[0], saved[1],
+                        saved[2]));
+
+    // misaligned writes change nothing
+    foreach (words[i]) begin
+      bit [31:0] old = env.sb.bank_table[shadow][words[i]];
+      raw_write(tq_regmap::table_word(shadow, words[i]) + 17'(1 + i % 3), ~old, 4'hF,
+                "misaligned table write");
+      expect_word(tq_regmap::table_word(shadow, words[i]), old, "table word after a misaligned write");
+    end
+    raw_write(tq_regmap::bank_reg(shadow, 1) + 17'd2, 32'h0000_3F01, 4'hF, "misaligned scalar write");
+    expect_word(tq_regmap::bank_reg(shadow, 1), env.sb.bank_scalar[shadow][1],
+                "PIC_CTRL after a misaligned write");
+    raw_write(tq_regmap::stream_reg(0, 'h04) + 17'd1, 32'h1, 4'hF, "misaligned S_COMMIT");
+    raw_write(tq_regmap::stream_reg(0, 'h04), 32'h1, 4'h1, "S_COMMIT with strobes low");
+    env.fw.status(0, value);
+    tq_tb_report::check(!value[2], $sformatf(
+                        "S_STATUS 0x%08h: a misaligned or partial S_COMMIT was taken", value));
+    raw_write(tq_regmap::stream_reg(0, 'h00) + 17'd2, 32'h0, 4'hF, "misaligned S_CTRL");
+    raw_write(tq_regmap::stream_reg(0, 'h00), 32'h0, 4'h7, "S_CTRL with a strobe low");
+    expect_word(tq_regmap::stream_reg(0, 'h00), 32'h1, "S_CTRL after ignored writes");
+    raw_write(17'h00010 + 17'd3, 32'h1FF, 4'hF, "misaligned IRQ_EN");
+    expect_word(17'h00010, 32'h0, "IRQ_EN after a misaligned write");
+
+    // a strobe low on a bank that would reject the write sets BAD_ADDRESS only
+    clear_err();
+    raw_write(tq_regmap::table_word(active, 'h150), 32'h1234_5678, 4'hE, "partial write to the active bank");
+    expect_flags(1'b0, "partial write to the active bank");
+    raw_write(tq_regmap::bank_reg(active, 2), 32'h0, 4'h0, "write to the active bank with no strobe");
+    expect_flags(1'b0, "write to the active bank with no strobe");
+    raw_write(tq_regmap::bank_reg(active, 2) + 17'd1, 32'h0, 4'hF, "misaligned write to the active bank");
+    expect_flags(1'b0, "misaligned write to the active bank");
+    raw_write(tq_regmap::bank_reg(active, 12), 32'h0, 4'hF, "write to an unmapped bank offset");
+    expect_flags(1'b0, "write to an unmapped offset of the active bank");
+    raw_write(tq_regmap::table_word(active, 'h150), 32'h1234_5678, 4'hF, "write to the active bank");
+    expect_flags(1'b1, "write to the active bank");
+
+    // an open picture is not aborted, and the counters are not cleared, by
+    // ignored writes
+    env.fw.commit(0);
+    pic = tq_stim::picture(0, env.next_tag(0), next, CONTENT_MIXED);
+    tq_stim::add_cands(pic, -1);
+    env.rec_mon.force_stall = 1'b1;
+    env.pix_mon.force_stall = 1'b1;
+    env.send(pic);
+    wait_accepted(env.sb.mbs_accepted + 3);
+    env.cycles(600);
+    env.fw.read(17'h00020, perf_before);
+    raw_write(17'h00014 + 17'd1, {24'h0, 4'(pic.tag), 4'h0}, 4'hF, "misaligned ABORT");
+    raw_write(17'h00014, {24'h0, 4'(pic.tag), 4'h0}, 4'h3, "ABORT with strobes low");
+    raw_write(17'h00030 + 17'd2, 32'h1, 4'hF, "misaligned PERF_CLEAR");
+    raw_write(17'h00030, 32'h1, 4'h8, "PERF_CLEAR with strobes low");
+    env.fw.read(17'h00020, value);
+    tq_tb_report::check(value >= perf_before && perf_before > 0, $sformatf(
+                        "PERF_MBS %0d after ignored clears, %0d before", value, perf_before));
+    env.fw.status(0, value);
+    tq_tb_report::check(value[16], $sformatf(
+                        "S_STATUS 0x%08h: picture closed by an ignored ABORT write", value));
+    env.rec_mon.force_stall = 1'b0;
+    env.pix_mon.force_stall = 1'b0;
+    env.drain();
+
+    // reset: bank scalars return to zero, table RAM keeps its words
+    foreach (words[i]) saved[i] = env.sb.bank_table[active][words[i]];
+    assert_reset(4);
+    repeat (3) @(posedge sys.clk);
+    for (int b = 0; b < 2; b++)
+      for (int i = 0; i < 9; i++) expect_word(tq_regmap::bank_reg(b, i), 32'h0, "bank scalar after reset");
+    foreach (words[i])
+      expect_word(tq_regmap::table_word(active, words[i]), saved[i], "table word after reset");
+    expect_word(tq_regmap::stream_reg(0, 'h00), 32'h0, "S_CTRL after reset");
+    expect_word(17'h0000C, 32'h0, "ERR after reset");
+
+    // the stream runs again once both banks are rewritten
+    setup_stream(0);
+    env.fw.program_bank(1, cfg);
+    env.fw.load(0, next);
+    pic = tq_stim::picture(0, env.next_tag(0), next, CONTENT_MIXED);
     tq_stim::add_cands(pic, -1);
     env.send(pic);
     env.drain();
