@@ -523,9 +523,8 @@ class tq_scoreboard;
         end
       end
     end else if (!(mbx == 0 && mby == 0) && m.pic_started && m.active_valid && m.sampled_enable) begin
-      malformed_seen++;
-      malformed_sent = 1'b1;
-      must_set(TB_ERR_SRC_MALFORMED);
+      // no picture entering: the packet aborts its own picture if still open
+      malformed_abort(stream, tag);
       cur_src = null;
       return;
     end

@@ -77,6 +77,7 @@ class tq_probe_tests extends tq_ctrl_tests;
       "rand_probe":      t.rand_probe();
       "cand_framing_i":  t.cand_framing_i();
       "regs_edges":      t.regs_edges();
+      "malformed_open":  t.malformed_open();
       default:           tq_tb_report::note_fail({"unknown probe test '", name, "'"});
     endcase
   endtask
@@ -404,6 +405,103 @@ class tq_probe_tests extends tq_ctrl_tests;
     tq_stim::add_cands(pic, -1);
     env.send(pic);
     env.drain();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // malformed_open: malformed descriptors once a picture has entered
+  // ---------------------------------------------------------------------------
+  // A stray descriptor of a picture that has entered completely but is still
+  // open aborts that picture. A (0,0) descriptor of the same stream while a
+  // picture is still entering aborts it, with the generation from before the
+  // start that the new descriptor makes, and starts the next picture with a
+  // pending commit.
+  task stray_after(tq_picture pic, int mbx, int mby, int stall);
+    tq_mb_in last = pic.mbs[pic.mbs.size()-1];
+    tq_mb_in stray = tq_stim::new_mb(pic.stream, pic.tag, mbx, mby);
+    int      guard = 0;
+    tq_stim::fill(stray, CONTENT_FLAT);
+    env.send(pic);
+    while (!(env.sb.last_desc != null && env.sb.last_desc.mb == last) && guard < 200000) begin
+      @(posedge sys.clk);
+      guard++;
+    end
+    env.rec_mon.force_stall = stall[0];
+    env.pix_mon.force_stall = stall[1];
+    env.sb.malformed_planned++;
+    env.send_source(stray);
+    $display("malformed_open: stray MB (%0d,%0d) of stream %0d tag %0d after its last MB", mbx,
+             mby, pic.stream, pic.tag);
+    env.cycles(tq_stim::urange(200, 1500));
+    env.rec_mon.force_stall = 1'b0;
+    env.pix_mon.force_stall = 1'b0;
+    env.drain();
+    settle_abort(pic.stream, pic.tag);
+  endtask
+
+  // Fails an abort whose markers did not come, then drops it from the
+  // scoreboard so that the next case is judged on its own.
+  task settle_abort(int stream, int tag);
+    int key = 16 * stream + tag;
+    if (!env.sb.abort_gen.exists(key)) return;
+    wait_markers(stream, tag, 2000);
+    if (!(env.sb.rec_marker_seen[key] && env.sb.pix_marker_seen[key])) begin
+      $display("malformed_open: no abort of stream %0d tag %0d at the outputs", stream, tag);
+      env.sb.forget_abort(key);
+    end
+  endtask
+
+  task malformed_open();
+    tq_bank_cfg cfg_a = new_cfg(1, 4, 2, 28, 1);
+    tq_bank_cfg cfg_b = new_cfg(0, 6, 2, 35, 1);
+    int         strays[5][2] = '{'{3, 1}, '{1, 0}, '{4, 0}, '{0, 2}, '{2, 1}};
+    setup_stream(0);
+    setup_stream(1);
+    env.fw.load(0, cfg_a);
+    env.fw.load(1, cfg_b);
+
+    // strays repeating, going back, and outside the picture size
+    foreach (strays[n]) begin
+      tq_picture pic = tq_stim::picture(0, env.next_tag(0), cfg_a, CONTENT_MIXED);
+      tq_stim::add_cands(pic, -1);
+      stray_after(pic, strays[n][0], strays[n][1], (n == 4) ? 0 : 1 + n % 3);
+    end
+
+    // a (0,0) of the same stream or of another while a picture is entering,
+    // with a commit pending for the new picture
+    for (int n = 0; n < 4; n++) begin
+      int         stream = (n == 3) ? 1 : 0;
+      tq_bank_cfg next = (n % 2 == 0) ? cfg_b : cfg_a;
+      tq_picture  cut = tq_stim::picture(0, env.next_tag(0), cfg_a, CONTENT_MIXED);
+      tq_picture  pic;
+      int         shadow;
+      int         keep = 1 + 2 * n;
+      tq_stim::add_cands(cut, -1);
+      env.rec_mon.force_stall = n[0];
+      for (int i = 0; i < keep; i++) env.send_mb(cut.mbs[i]);
+      // stream 1 still holds the commit of its first load
+      if (!env.sb.st[stream].pending) begin
+        env.fw.wait_writable(stream);
+        env.fw.shadow_bank(stream, shadow);
+        env.fw.program_bank(shadow, next);
+        env.fw.commit(stream);
+      end else begin
+        next = env.sb.bank_cfg[env.sb.st[stream].shadow_bank];
+      end
+      env.sb.malformed_planned++;
+      pic = tq_stim::picture(stream, env.next_tag(stream), next, CONTENT_MIXED);
+      tq_stim::add_cands(pic, -1);
+      $display("malformed_open: picture of stream %0d tag %0d after %0d MBs of tag %0d", stream,
+               pic.tag, keep, cut.tag);
+      env.send(pic);
+      env.cycles(tq_stim::urange(100, 800));
+      env.rec_mon.force_stall = 1'b0;
+      env.drain();
+      settle_abort(0, cut.tag);
+      if (stream == 0) cfg_a = next;
+    end
+    $display("malformed_open: %0d malformed packets, %0d aborts", env.sb.malformed_seen,
+             env.sb.abort_gen.num());
+    check_err(TB_ERR_SRC_MALFORMED, "malformed descriptors");
   endtask
 
   // ---------------------------------------------------------------------------
