@@ -662,6 +662,29 @@ class tq_scoreboard;
     return sys.cycle - bank_free[bank] > 8;
   endfunction
 
+  // MBs of aborted pictures that still hold a bank in the mirror. The engine
+  // drops them in stage 1 or 2 at a cycle the ports do not show, while the
+  // mirror keeps them until the markers pass, so a bank held only by them
+  // may already be free.
+  function int aborted_inflight(int bank);
+    bit counted[longint];
+    int count = 0;
+    foreach (rec_q[i])
+    if (rec_q[i].bank == bank && abort_gen.exists(16 * rec_q[i].stream + rec_q[i].tag)) begin
+      counted[rec_q[i].seq] = 1'b1;
+      count++;
+    end
+    foreach (pix_q[i])
+    if (pix_q[i].bank == bank && abort_gen.exists(16 * pix_q[i].stream + pix_q[i].tag) &&
+        !counted.exists(pix_q[i].seq))
+      count++;
+    return count;
+  endfunction
+
+  function bit bank_loose(int bank);
+    return bank_inflight[bank] > 0 && aborted_inflight(bank) == bank_inflight[bank];
+  endfunction
+
   function void apb_transfer(bit write, bit [16:0] addr, bit [31:0] wdata, bit [3:0] strb,
                              bit [31:0] rdata, bit err);
     int index;
@@ -709,7 +732,10 @@ class tq_scoreboard;
       end
       AC_BANK_SCALAR, AC_TABLE: begin
         bit predicted = bank_write_rejected(index);
-        if (predicted || bank_settled(index))
+        tq_stream_mirror m = st[index/2];
+        bit loose = bank_loose(index) && !(m.active_valid && m.active_bank == index) &&
+            !m.pending && !pending_edge[index/2];
+        if (!loose && (predicted || bank_settled(index)))
           tq_tb_report::check(err == predicted, $sformatf(
                               "%s: bank %0d write %s, expected %s (active %0d valid %0d pending %0d in flight %0d)",
                               where,
@@ -801,7 +827,7 @@ class tq_scoreboard;
           r[16] == (m.open_tags.size() > 0), $sformatf(
           "%s: PIC_OPEN %0d with %0d pictures open", where, r[16], m.open_tags.size()));
     writable = !m.pending && bank_inflight[m.shadow_bank] == 0;
-    if (bank_settled(m.shadow_bank))
+    if (bank_settled(m.shadow_bank) && (m.pending || !bank_loose(m.shadow_bank)))
       tq_tb_report::check(r[3] == writable, $sformatf(
                           "%s: SHADOW_WRITABLE %0d, mirror %0d (shadow bank %0d, pending %0d, %0d MBs in flight)",
                           where,
