@@ -78,6 +78,7 @@ class tq_probe_tests extends tq_ctrl_tests;
       "cand_framing_i":  t.cand_framing_i();
       "regs_edges":      t.regs_edges();
       "malformed_open":  t.malformed_open();
+      "group_window":    t.group_window();
       default:           tq_tb_report::note_fail({"unknown probe test '", name, "'"});
     endcase
   endtask
@@ -502,6 +503,86 @@ class tq_probe_tests extends tq_ctrl_tests;
     $display("malformed_open: %0d malformed packets, %0d aborts", env.sb.malformed_seen,
              env.sb.abort_gen.num());
     check_err(TB_ERR_SRC_MALFORMED, "malformed descriptors");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // group_window: the stale window of another picture's group
+  // ---------------------------------------------------------------------------
+  // Groups of stream 1 with its latest tag and up to seven behind it are
+  // stale. A group eight behind, which is also eight ahead, stays on the
+  // input until stream 1 reaches its tag, and every MB paired meanwhile is
+  // intra-only. Here it is the early group of (0,0) of the picture eight
+  // ahead, which binds to its MB once that picture starts.
+  task group_window();
+    tq_bank_cfg cfg = new_cfg(1, 4, 1, 30, 1);
+    tq_picture  pic;
+    tq_picture  ahead[8];
+    int         latest;
+    int         missing_before;
+    int         stale_before;
+
+    setup_stream(0);
+    setup_stream(1);
+    env.fw.load(0, cfg);
+    env.fw.load(1, cfg);
+    pic = tq_stim::picture(1, env.next_tag(1), cfg, CONTENT_MIXED);
+    tq_stim::add_cands(pic, -1);
+    env.send(pic);
+    env.drain();
+    latest = pic.tag;
+
+    // the latest tag and seven behind are stale
+    stale_before = env.sb.groups_stale;
+    pic = tq_stim::picture(0, env.next_tag(0), cfg, CONTENT_MIXED);
+    tq_stim::add_cands(pic, -1);
+    foreach (pic.mbs[i]) begin
+      env.send_source(pic.mbs[i]);
+      for (int k = 0; k < 2; k++) begin
+        tq_mb_in old = tq_stim::new_mb(1, (latest + 16 - 2 * i - k) % 16, tq_stim::urange(0, 3), 0);
+        tq_packet #(128) cp = new();
+        tq_stim::fill(old, CONTENT_FLAT);
+        tq_stim::make_cands(old, 1);
+        old.cand_beats(cp.beats);
+        cp.group = tq_env::group_of(old);
+        env.send_group_packet(cp);
+      end
+      env.send_group(pic.mbs[i]);
+    end
+    env.drain();
+    tq_tb_report::check(env.sb.groups_stale - stale_before == 8 && env.sb.pair_missing == 0,
+                        $sformatf("%0d groups up to seven behind discarded of 8, %0d MBs missing",
+                                  env.sb.groups_stale - stale_before, env.sb.pair_missing));
+
+    // eight behind stays
+    for (int j = 0; j < 8; j++) begin
+      ahead[j] = tq_stim::picture(1, (latest + 1 + j) % 16, cfg, CONTENT_MIXED);
+      tq_stim::add_cands(ahead[j], -1);
+    end
+    env.tags[1] = (latest + 8) % 16;
+    missing_before = env.sb.pair_missing;
+    pic = tq_stim::picture(0, env.next_tag(0), cfg, CONTENT_MIXED);
+    tq_stim::add_cands(pic, -1);
+    foreach (pic.mbs[i]) begin
+      env.send_source(pic.mbs[i]);
+      env.send_group(pic.mbs[i]);
+      if (i == 0) env.send_group(ahead[7].mbs[0]);
+    end
+    for (int j = 0; j < 7; j++) env.send(ahead[j]);
+    foreach (ahead[7].mbs[i]) begin
+      env.send_source(ahead[7].mbs[i]);
+      if (i > 0) env.send_group(ahead[7].mbs[i]);
+    end
+    env.drain();
+    tq_tb_report::check(env.sb.pair_missing - missing_before == 31, $sformatf(
+                        "%0d MBs intra-only behind a group eight behind, expected 31",
+                        env.sb.pair_missing - missing_before));
+    check_err(TB_ERR_CAND_MISSING, "group eight behind");
+
+    // clean traffic after
+    pic = tq_stim::picture(0, env.next_tag(0), cfg, CONTENT_MIXED);
+    tq_stim::add_cands(pic, -1);
+    env.send(pic);
+    env.drain();
   endtask
 
   // ---------------------------------------------------------------------------
