@@ -19,6 +19,7 @@ class tq_probe_knobs;
   int qp_mode     = -1;     // 0 flat, 1 spread, 2 QP 0 and 51 alternating, -1 drawn
   int ignored_pct = 10;     // candidates sent with an I picture
   int fault_pct   = 0;      // chance per MB of a group fault
+  int disable_pct = 0;      // chance per picture that ENABLE is cleared for it
   int abort_pct   = 0;      // chance per picture of an abort
   int abort_max   = 6000;   // latest abort, cycles after the picture start
   int resets      = 0;      // resets at random points of the traffic
@@ -40,6 +41,7 @@ class tq_probe_knobs;
     void'($value$plusargs("QP_MODE=%d", qp_mode));
     void'($value$plusargs("IGNORED_PCT=%d", ignored_pct));
     void'($value$plusargs("FAULT_PCT=%d", fault_pct));
+    void'($value$plusargs("DISABLE_PCT=%d", disable_pct));
     void'($value$plusargs("ABORT_PCT=%d", abort_pct));
     void'($value$plusargs("ABORT_MAX=%d", abort_max));
     void'($value$plusargs("RESETS=%d", resets));
@@ -59,6 +61,7 @@ class tq_probe_tests extends tq_ctrl_tests;
   int            used       [$];  // streams in use
   int            faults     [5];  // missing, framing, stale, ignored, abort
   int            resets;
+  int            disabled;
   int            slice_pics [4];
   int            qp_pics    [3];
   int            width_low = 256;
@@ -621,6 +624,26 @@ class tq_probe_tests extends tq_ctrl_tests;
     pic = tq_stim::picture(stream, env.next_tag(stream), cfg, CONTENT_MIXED);
     shape_picture(pic);
     if (pic.cfg.pic_type == 0 && pic.mbs[0].ncand > 0) faults[3]++;
+
+    // A disabled picture still takes its commit. ENABLE is written once the
+    // stream's previous picture has started, and set again once this one has.
+    if (tq_stim::urange(0, 99) < pk.disable_pct) begin
+      disabled++;
+      env.fw.enable(stream, 1'b0);
+      send_probe(pic);
+      fork
+        begin
+          int guard = 0;
+          while (!(env.sb.st[stream].pic_started && env.sb.st[stream].tag == pic.tag) &&
+                 guard < 400000) begin
+            @(posedge sys.clk);
+            guard++;
+          end
+          env.fw.enable(stream, 1'b1);
+        end
+      join_none
+      return;
+    end
     send_probe(pic);
     if (tq_stim::urange(0, 99) < pk.abort_pct) begin
       aborts_waiting++;
@@ -685,8 +708,8 @@ class tq_probe_tests extends tq_ctrl_tests;
     end
     env.drain();
 
-    $display("rand_probe: streams %0d, %0d pictures, widths %0d to %0d, %0d resets", used.size(),
-             pk.pics, width_low, width_high, resets);
+    $display("rand_probe: streams %0d, %0d pictures, widths %0d to %0d, %0d resets, %0d disabled",
+             used.size(), pk.pics, width_low, width_high, resets, disabled);
     $display("rand_probe: slices none %0d random %0d every MB %0d row %0d; QP flat %0d spread %0d 0/51 %0d",
              slice_pics[0], slice_pics[1], slice_pics[2], slice_pics[3], qp_pics[0], qp_pics[1],
              qp_pics[2]);
