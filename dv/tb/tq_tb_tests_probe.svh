@@ -82,6 +82,7 @@ class tq_probe_tests extends tq_ctrl_tests;
       "regs_edges":      t.regs_edges();
       "malformed_open":  t.malformed_open();
       "group_window":    t.group_window();
+      "abort_burst":     t.abort_burst();
       default:           tq_tb_report::note_fail({"unknown probe test '", name, "'"});
     endcase
   endtask
@@ -141,6 +142,14 @@ class tq_probe_tests extends tq_ctrl_tests;
     cp = new();
     old.cand_beats(cp.beats);
     cp.group = tq_env::group_of(old);
+
+    // a stale group is skipped to its TLAST, whatever its count says
+    case (tq_stim::urange(0, 3))
+      0: set_count(cp, tq_stim::urange(0, 7));
+      1: for (int k = 0; k < tq_stim::urange(1, 9); k++) cp.beats.push_back(cp.beats[0]);
+      default: ;
+    endcase
+    cp.group.framing_ok = 1'b0;
     return cp;
   endfunction
 
@@ -585,6 +594,71 @@ class tq_probe_tests extends tq_ctrl_tests;
     pic = tq_stim::picture(0, env.next_tag(0), cfg, CONTENT_MIXED);
     tq_stim::add_cands(pic, -1);
     env.send(pic);
+    env.drain();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // abort_burst: aborts piling up abort markers behind stalled outputs
+  // ---------------------------------------------------------------------------
+  // Each picture is aborted as soon as it starts, while one or both outputs
+  // are held. Markers that cannot leave hold descriptors back, so later
+  // pictures wait at the source and some aborts name no open picture. Once
+  // the outputs run, every marker must leave in order, and PERF_MBS must lie
+  // between the records sent and the MBs taken.
+  task abort_burst();
+    tq_bank_cfg cfg = new_cfg(0, 4, 1, 30, 1);
+    longint     recs_before;
+    longint     taken_before;
+    bit [31:0]  value;
+    for (int s = 0; s < 4; s++) begin
+      setup_stream(s);
+      env.fw.load(s, cfg);
+    end
+    for (int round = 0; round < 3; round++) begin
+      int started = 0;
+      env.drain();
+      env.fw.write(17'h00030, 32'h1);
+      recs_before  = env.sb.recs_checked;
+      taken_before = env.sb.mbs_accepted;
+      env.rec_mon.force_stall = (round != 1);
+      env.pix_mon.force_stall = (round != 2);
+      for (int n = 0; n < 12; n++) begin
+        int        stream = n % 4;
+        tq_picture pic = tq_stim::picture(stream, env.next_tag(stream), cfg, CONTENT_MIXED);
+        int        guard = 0;
+        tq_stim::add_cands(pic, -1);
+        env.send(pic);
+        while (!(env.sb.st[stream].pic_started && env.sb.st[stream].tag == pic.tag) &&
+               guard < 3000) begin
+          @(posedge sys.clk);
+          guard++;
+        end
+        if (guard < 3000) started++;
+        env.cycles(tq_stim::urange(0, 40));
+        write_abort(stream, pic.tag);
+      end
+      $display("abort_burst: round %0d, %0d of 12 pictures started behind the held outputs",
+               round, started);
+      env.cycles(500);
+      env.rec_mon.force_stall = 1'b0;
+      env.pix_mon.force_stall = 1'b0;
+      env.drain();
+      env.fw.read(17'h00020, value);
+      tq_tb_report::check(
+          value >= env.sb.recs_checked - recs_before &&
+          value <= env.sb.mbs_accepted - taken_before, $sformatf(
+          "PERF_MBS %0d with %0d records sent and %0d MBs taken", value,
+          env.sb.recs_checked - recs_before, env.sb.mbs_accepted - taken_before));
+    end
+    $display("abort_burst: %0d aborts taken, %0d ignored", env.sb.abort_gen.num(),
+             env.sb.aborts_ignored);
+
+    // clean pictures after
+    for (int s = 0; s < 4; s++) begin
+      tq_picture pic = tq_stim::picture(s, env.next_tag(s), cfg, CONTENT_MIXED);
+      tq_stim::add_cands(pic, -1);
+      env.send(pic);
+    end
     env.drain();
   endtask
 
