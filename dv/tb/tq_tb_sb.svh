@@ -523,8 +523,10 @@ class tq_scoreboard;
         end
       end
     end else if (!(mbx == 0 && mby == 0) && m.pic_started && m.active_valid && m.sampled_enable) begin
-      // no picture entering: the packet aborts its own picture if still open
+      // No picture entering: the packet aborts its own picture if still open.
+      // Like any misplaced MB it may be paired before it is dropped.
       malformed_abort(stream, tag);
+      missing_sent = 1'b1;
       cur_src = null;
       return;
     end

@@ -847,8 +847,9 @@ class tq_tests;
       "commit_race":    commit_race();
       "abort":          abort_test();
       "abort_out":      tq_abort_out_tests::launch(env);
-      "rand_probe", "cand_framing_i", "regs_edges", "malformed_open", "group_window",
-          "abort_burst": tq_probe_tests::launch(env, name);
+      "rand_probe", "cand_framing_i", "regs_edges", "malformed_open", "malformed_restart",
+          "group_window", "abort_burst":
+      tq_probe_tests::launch(env, name);
       "zero_cand":      zero_cand();
       "regs":           regs();
       "reset_mid":      reset_mid();

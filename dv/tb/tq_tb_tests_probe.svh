@@ -81,6 +81,7 @@ class tq_probe_tests extends tq_ctrl_tests;
       "cand_framing_i":  t.cand_framing_i();
       "regs_edges":      t.regs_edges();
       "malformed_open":  t.malformed_open();
+      "malformed_restart": t.malformed_restart();
       "group_window":    t.group_window();
       "abort_burst":     t.abort_burst();
       default:           tq_tb_report::note_fail({"unknown probe test '", name, "'"});
@@ -421,7 +422,8 @@ class tq_probe_tests extends tq_ctrl_tests;
   endtask
 
   // ---------------------------------------------------------------------------
-  // malformed_open: malformed descriptors once a picture has entered
+  // malformed_open and malformed_restart: malformed descriptors once a
+  // picture has entered, and picture starts that cut one short
   // ---------------------------------------------------------------------------
   // A stray descriptor of a picture that has entered completely but is still
   // open aborts that picture. A (0,0) descriptor of the same stream while a
@@ -458,25 +460,47 @@ class tq_probe_tests extends tq_ctrl_tests;
     if (!env.sb.abort_gen.exists(key)) return;
     wait_markers(stream, tag, 2000);
     if (!(env.sb.rec_marker_seen[key] && env.sb.pix_marker_seen[key])) begin
-      $display("malformed_open: no abort of stream %0d tag %0d at the outputs", stream, tag);
+      $display("no abort of stream %0d tag %0d at the outputs", stream, tag);
       env.sb.forget_abort(key);
     end
   endtask
 
   task malformed_open();
     tq_bank_cfg cfg_a = new_cfg(1, 4, 2, 28, 1);
-    tq_bank_cfg cfg_b = new_cfg(0, 6, 2, 35, 1);
     int         strays[5][2] = '{'{3, 1}, '{1, 0}, '{4, 0}, '{0, 2}, '{2, 1}};
     setup_stream(0);
-    setup_stream(1);
     env.fw.load(0, cfg_a);
-    env.fw.load(1, cfg_b);
 
     // strays repeating, going back, and outside the picture size
     foreach (strays[n]) begin
       tq_picture pic = tq_stim::picture(0, env.next_tag(0), cfg_a, CONTENT_MIXED);
       tq_stim::add_cands(pic, -1);
       stray_after(pic, strays[n][0], strays[n][1], (n == 4) ? 0 : 1 + n % 3);
+    end
+    $display("malformed_open: %0d malformed packets", env.sb.malformed_seen);
+    check_err(TB_ERR_SRC_MALFORMED, "stray descriptors");
+
+    // a clean picture after them
+    begin
+      tq_picture pic = tq_stim::picture(0, env.next_tag(0), cfg_a, CONTENT_MIXED);
+      tq_stim::add_cands(pic, -1);
+      env.send(pic);
+      env.drain();
+    end
+  endtask
+
+  task malformed_restart();
+    tq_bank_cfg cfg_a = new_cfg(1, 4, 2, 28, 1);
+    tq_bank_cfg cfg_b = new_cfg(0, 6, 2, 35, 1);
+    setup_stream(0);
+    setup_stream(1);
+    env.fw.load(0, cfg_a);
+    env.fw.load(1, cfg_b);
+    begin
+      tq_picture pic = tq_stim::picture(0, env.next_tag(0), cfg_a, CONTENT_MIXED);
+      tq_stim::add_cands(pic, -1);
+      env.send(pic);
+      env.drain();
     end
 
     // a (0,0) of the same stream or of another while a picture is entering,
@@ -503,7 +527,7 @@ class tq_probe_tests extends tq_ctrl_tests;
       env.sb.malformed_planned++;
       pic = tq_stim::picture(stream, env.next_tag(stream), next, CONTENT_MIXED);
       tq_stim::add_cands(pic, -1);
-      $display("malformed_open: picture of stream %0d tag %0d after %0d MBs of tag %0d", stream,
+      $display("malformed_restart: picture of stream %0d tag %0d after %0d MBs of tag %0d", stream,
                pic.tag, keep, cut.tag);
       env.send(pic);
       env.cycles(tq_stim::urange(100, 800));
@@ -512,9 +536,9 @@ class tq_probe_tests extends tq_ctrl_tests;
       settle_abort(0, cut.tag);
       if (stream == 0) cfg_a = next;
     end
-    $display("malformed_open: %0d malformed packets, %0d aborts", env.sb.malformed_seen,
+    $display("malformed_restart: %0d malformed packets, %0d aborts", env.sb.malformed_seen,
              env.sb.abort_gen.num());
-    check_err(TB_ERR_SRC_MALFORMED, "malformed descriptors");
+    check_err(TB_ERR_SRC_MALFORMED, "pictures cut by a picture start");
   endtask
 
   // ---------------------------------------------------------------------------
