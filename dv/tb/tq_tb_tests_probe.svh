@@ -409,6 +409,10 @@ class tq_probe_tests extends tq_ctrl_tests;
     foreach (words[i])
       expect_word(tq_regmap::table_word(active, words[i]), saved[i], "table word after reset");
     expect_word(tq_regmap::stream_reg(0, 'h00), 32'h0, "S_CTRL after reset");
+    env.fw.status(0, value);
+    tq_tb_report::check(value[3:0] == 4'b1001 && value[15:8] == 0, $sformatf(
+                        "S_STATUS 0x%08h after reset, expected ACTIVE_BANK 1, ACTIVE_VALID 0, no commit pending, shadow writable, generation 0",
+                        value));
     expect_word(17'h0000C, 32'h0, "ERR after reset");
 
     // the stream runs again once both banks are rewritten
