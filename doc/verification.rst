@@ -150,7 +150,119 @@ switch_last_mb      a commit and a stream switch on the last MB, 64 wide,
 switch_policy       the switch test with commits that toggle the policy
 switch_pruned       switches after a flat last MB in the pruned policy, with
                     table writes during the first MB's fetch (Section 6)
+rand_probe          random streams, sizes, policies, slices, QP 0 and 51,
+                    group faults, aborts, ENABLE and resets (Section 4.1)
+cand_framing_i      groups with wrong framing bound to MBs of I pictures
+regs_edges          misaligned and partial writes on every register kind,
+                    write-only reads, bank scalars and table RAM over a reset
+malformed_open      a stray descriptor after the last MB of an open picture
+malformed_restart   a (0,0) descriptor cutting a picture short while a
+                    commit is pending
+group_window        groups of another picture seven and eight tags behind
+abort_burst         aborts piling markers up behind held outputs
 =================== ==========================================================
+
+4.1 Random probe
+----------------
+
+``rand_probe`` draws every picture at random. It picks one of the streams
+in use, a size, the picture type, the policy, the picture QP, the chroma
+offsets and a bank variant. Each picture gets one slice pattern (none,
+random, every MB, or every row) and one QP pattern (flat, a random spread,
+or deltas of -26 and +25 side by side, so that QP 0 and 51 meet in one row).
+Firmware loads and commits the bank of every picture as the other tests do.
+Faults are optional. A group can be left out, spoiled in its framing or
+preceded by a stale group of its stream, itself often spoiled. A picture can
+be aborted at a random cycle after its start, now and then with a random tag
+that may name no open picture. A picture can be sent with ENABLE cleared.
+Resets fall at random cycles, after which the drivers are flushed and the
+streams are enabled and loaded again. Table 3a gives the run options.
+
+Table 3a. Options of ``rand_probe``.
+
+=============== ======== =====================================================
+Option          Default  Effect
+=============== ======== =====================================================
++PICS           16       pictures
++STREAMS        3        streams in use, drawn from the eight
++W_MIN, +W_MAX  4, 8     width range in MBs
++H_MIN, +H_MAX  1, 3     height range in MBs
++WIDE_PCT       10       chance that a size is drawn over the whole range
+                         rather than up to 8 wide and 3 high
++P_PCT          60       chance of a P picture
++PRUNED_PCT     30       chance of the pruned policy
++SLICE_MODE     drawn    0 none, 1 random, 2 every MB, 3 every row
++QP_MODE        drawn    0 flat, 1 spread, 2 QP 0 and 51 side by side
++IGNORED_PCT    10       chance that an I picture carries candidates
++FAULT_PCT      0        chance per MB of a group fault
++FRAMING_I      off      framing faults in I pictures too
++ABORT_PCT      0        chance per picture of an abort
++ABORT_MAX      6000     latest abort in cycles after the picture start
++DISABLE_PCT    0        chance per picture of ENABLE cleared for it
++RESETS         0        resets at random cycles
++RESET_MAX      30000    latest reset in cycles after the previous one
++READY_DRAWN    off      output TREADY chance and stalls drawn per picture
+=============== ======== =====================================================
+
+A left-out group is never the last of a picture, because the scoreboard
+pairs each MB when its descriptor is taken and needs the group behind it.
+Framing faults stay in P pictures unless ``+FRAMING_I`` is given, because
+they fail in I pictures (Section 4.2).
+
+4.2 Probe runs
+--------------
+
+The random tests were run on new seeds with the run script's seed option
+and with wider knobs, one or two runs at a time. Table 3b gives what was run.
+Every run not named in the findings below passed.
+
+Table 3b. Probe runs.
+
+========================================== ======= ============================
+Runs                                       Seeds   Options
+========================================== ======= ============================
+rand_intra, rand_inter, streams, abort     11-13,  as listed, and with no
+                                           101     backpressure, ready 10 and
+                                                   90 percent, long stalls
+reset_mid, reset_mid_group, malformed,     11      default, cand_framing with
+missing_group, cand_framing, tables_random,        candidate gaps of 30
+pruned_rand_inter, pruned_rand_intra
+rand_init, enable_toggle, abort_race,      21      default
+abort_lag, abort_stall_one, abort_idle,
+concurrency, commit_race, commit_last_mb,
+abort_out, mvp_neighbors, zero_cand,
+switch
+rand_probe                                 10-14   faults, aborts, drawn
+                                                   backpressure, 2 to 4 resets
+rand_probe                                 20-22   64 pixels wide, slices on
+                                                   every MB, QP 0 and 51
+rand_probe                                 30, 31  up to 256 MBs wide
+rand_probe                                 40-42   eight streams, 24 pictures,
+                                                   stalls up to 3,000 cycles
+rand_probe                                 50, 51  pruned policy only
+rand_probe                                 60      20 to 40 MBs high
+========================================== ======= ============================
+
+The probe found three faults of the engine, each kept as a test on the
+known-issues list:
+
+* ``cand_framing_i``. A group with wrong framing bound to an MB of an I
+  picture gives the record flag IGNORED instead of NOCAND and never sets
+  CAND_FRAMING, for every framing kind of ``cand_framing``, a header alone
+  with a count of 1 to 7 included.
+* ``malformed_open``. A stray descriptor of a picture that has entered
+  completely but is still open sets SRC_MALFORMED and is dropped, but the
+  picture is not aborted. Its remaining MBs are sent and no marker follows.
+* ``malformed_restart``. When a (0,0) descriptor of the same stream cuts a
+  picture short and takes a pending commit, the abort markers of the cut
+  picture carry the new generation instead of the one in force before that
+  start. With a (0,0) descriptor of another stream the markers are right.
+
+The probe also found two faults of the testbench, which are fixed. The
+scoreboard did not abort the open picture of a stray descriptor. It also
+held a bank in use until the markers of an aborted picture had passed, while
+the engine frees it when it drops the MBs, so a write to that bank is now
+left unchecked while only aborted MBs hold it.
 
 5 Pruned policy
 ===============
