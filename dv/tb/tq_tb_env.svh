@@ -265,6 +265,15 @@ class tq_env;
                                 sb.rec_q.size(),
                                 sb.pix_q.size()
                                 ));
+        if (cand.cur != null && cand.cur.group != null)
+          $display("watchdog: candidate group on the input: stream %0d tag %0d (%0d,%0d) count %0d",
+                   cand.cur.group.stream, cand.cur.group.tag, cand.cur.group.mbx,
+                   cand.cur.group.mby, cand.cur.group.count);
+        foreach (cand.pkt_q[i])
+        if (cand.pkt_q[i].group != null)
+          $display("watchdog: candidate group queued: stream %0d tag %0d (%0d,%0d) count %0d",
+                   cand.pkt_q[i].group.stream, cand.pkt_q[i].group.tag, cand.pkt_q[i].group.mbx,
+                   cand.pkt_q[i].group.mby, cand.pkt_q[i].group.count);
         finish();
       end
     end

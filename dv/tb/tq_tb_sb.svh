@@ -503,6 +503,9 @@ class tq_scoreboard;
 
     // MBs of an aborted picture that still arrive are taken and discarded
     if (!(mbx == 0 && mby == 0) && abort_gen.exists(16 * stream + tag)) begin
+      if (trace)
+        $display("%0d: MB of stream %0d tag %0d (%0d,%0d) of an aborted picture taken", sys.cycle,
+                 stream, tag, mbx, mby);
       cur_src = null;
       return;
     end

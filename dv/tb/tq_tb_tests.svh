@@ -848,7 +848,7 @@ class tq_tests;
       "abort":          abort_test();
       "abort_out":      tq_abort_out_tests::launch(env);
       "rand_probe", "cand_framing_i", "regs_edges", "malformed_open", "malformed_restart",
-          "group_window", "abort_burst":
+          "group_window", "abort_burst", "abort_tail":
       tq_probe_tests::launch(env, name);
       "zero_cand":      zero_cand();
       "regs":           regs();

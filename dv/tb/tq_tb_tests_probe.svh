@@ -84,6 +84,7 @@ class tq_probe_tests extends tq_ctrl_tests;
       "malformed_restart": t.malformed_restart();
       "group_window":    t.group_window();
       "abort_burst":     t.abort_burst();
+      "abort_tail":      t.abort_tail();
       default:           tq_tb_report::note_fail({"unknown probe test '", name, "'"});
     endcase
   endtask
@@ -688,6 +689,76 @@ class tq_probe_tests extends tq_ctrl_tests;
       env.send(pic);
     end
     env.drain();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // abort_tail: the rest of an aborted picture with nothing behind it
+  // ---------------------------------------------------------------------------
+  // The picture is aborted while its MBs are still entering, and no MB
+  // follows it. Its remaining source packets and groups must be taken and
+  // discarded without waiting for a later MB. Some rounds put a stale group
+  // of an older picture of the stream at or after the abort point. Pairing
+  // discards such a group only for a waiting MB, and the interface does not
+  // say whether it must leave when no MB follows, so a stale group at the
+  // head is only counted. A group of the aborted picture at the head fails.
+  function void send_with_stale(tq_picture pic, int at);
+    foreach (pic.mbs[i]) begin
+      env.send_source(pic.mbs[i]);
+      if (i == at) env.send_group_packet(stale_group(pic.mbs[i]));
+      env.send_group(pic.mbs[i]);
+    end
+  endfunction
+
+  task abort_tail();
+    tq_bank_cfg cfg = new_cfg(1, 4, 3, 30, 1);
+    int         points[6] = '{1, 3, 4, 6, 9, 10};
+    int         held_stale = 0;
+    int         held_own = 0;
+    setup_stream(0);
+    env.fw.load(0, cfg);
+    for (int n = 0; n < 24; n++) begin
+      tq_picture pic = tq_stim::picture(0, env.next_tag(0), cfg, CONTENT_MIXED);
+      int        point = points[n%6];
+      int        stale_at = (n < 6) ? -1 : point + (n / 6) - 2;
+      int        waited = 0;
+      tq_stim::add_cands(pic, -1);
+      send_with_stale(pic, stale_at);
+      wait_accepted(env.sb.mbs_accepted + point);
+      env.cycles(tq_stim::urange(0, 60));
+      write_abort(0, pic.tag);
+      env.rec_mon.force_stall = (n % 3 == 1);
+      env.cycles(300);
+      env.rec_mon.force_stall = 1'b0;
+      while ((!env.src.idle() || env.sb.outstanding() > 0) && waited < 20000) begin
+        @(posedge sys.clk);
+        waited++;
+      end
+      waited = 0;
+      while (!env.cand.idle() && waited < 2000) begin
+        @(posedge sys.clk);
+        waited++;
+      end
+      if (!env.cand.idle()) begin
+        tq_group_info g = (env.cand.cur != null) ? env.cand.cur.group : env.cand.pkt_q[0].group;
+        bit           own = g.stream == 0 && g.tag == pic.tag;
+        $display("abort_tail: abort after %0d MBs, stale group before MB %0d: %0d groups held, head stream %0d tag %0d (%0d,%0d) with %0d beats taken",
+                 point, stale_at, env.cand.pkt_q.size() + (env.cand.cur != null), g.stream, g.tag,
+                 g.mbx, g.mby, (env.cand.cur != null) ? env.cand.beat : 0);
+        if (own) held_own++;
+        else held_stale++;
+        tq_tb_report::check(!own, $sformatf(
+                            "abort after %0d MBs: a group of the aborted picture (%0d,%0d) held on the candidate input %0d cycles after its last source packet",
+                            point, g.mbx, g.mby, waited));
+      end
+
+      // a clean picture behind it
+      pic = tq_stim::picture(0, env.next_tag(0), cfg, CONTENT_MIXED);
+      tq_stim::add_cands(pic, -1);
+      env.send(pic);
+      env.drain();
+    end
+    $display("abort_tail: 24 aborted pictures, %0d held behind a stale group, %0d held a group of their own",
+             held_stale, held_own);
   endtask
 
   // ---------------------------------------------------------------------------
