@@ -160,6 +160,8 @@ malformed_restart   a (0,0) descriptor cutting a picture short while a
                     commit is pending
 group_window        groups of another picture seven and eight tags behind
 abort_burst         aborts piling markers up behind held outputs
+abort_tail          the rest of an aborted picture with no MB behind it,
+                    with and without a stale group in it
 =================== ==========================================================
 
 4.1 Random probe
@@ -212,38 +214,52 @@ they fail in I pictures (Section 4.2).
 4.2 Probe runs
 --------------
 
-The random tests were run on new seeds with the run script's seed option
-and with wider knobs, one or two runs at a time. Table 3b gives what was run.
-Every run not named in the findings below passed.
+The random tests were run on new seeds with the simulator's seed option and
+with wider knobs, one or two runs at a time. Table 3b gives what was run.
+The 66 runs of the table took 13,509 MBs and compared 13,080 records and
+pixel packets with the model. Every run passed except ``rand_probe`` seed 17,
+whose case is that of ``abort_tail`` below.
 
 Table 3b. Probe runs.
 
-========================================== ======= ============================
-Runs                                       Seeds   Options
-========================================== ======= ============================
-rand_intra, rand_inter, streams, abort     11-13,  as listed, and with no
-                                           101     backpressure, ready 10 and
-                                                   90 percent, long stalls
-reset_mid, reset_mid_group, malformed,     11      default, cand_framing with
-missing_group, cand_framing, tables_random,        candidate gaps of 30
-pruned_rand_inter, pruned_rand_intra
-rand_init, enable_toggle, abort_race,      21      default
+========================================== ======== ===========================
+Runs                                       Seeds    Options
+========================================== ======== ===========================
+rand_intra, rand_inter                     11-13    no backpressure, ready 10
+                                                    and 90 percent, stalls up
+                                                    to 3,000 cycles
+streams, abort                             12       ready 20 and 90 percent
+reset_mid, reset_mid_group, malformed,     11       as listed, cand_framing
+missing_group, cand_framing,                        with candidate gaps of 30
+tables_random, pruned_rand_inter,
+pruned_rand_intra
+rand_init, enable_toggle, abort_race,      21       as listed
 abort_lag, abort_stall_one, abort_idle,
 concurrency, commit_race, commit_last_mb,
 abort_out, mvp_neighbors, zero_cand,
 switch
-rand_probe                                 10-14   faults, aborts, drawn
-                                                   backpressure, 2 to 4 resets
-rand_probe                                 20-22   64 pixels wide, slices on
-                                                   every MB, QP 0 and 51
-rand_probe                                 30, 31  up to 256 MBs wide
-rand_probe                                 40-42   eight streams, 24 pictures,
-                                                   stalls up to 3,000 cycles
-rand_probe                                 50, 51  pruned policy only
-rand_probe                                 60      20 to 40 MBs high
-========================================== ======= ============================
+malformed, abort, abort_race, regs,        1        after the scoreboard
+concurrency, switch                                 changes below, malformed
+                                                    also seed 2
+rand_probe                                 1, 10-17 faults, aborts, drawn
+                                                    backpressure, 2 to 4
+                                                    resets, up to 8 streams
+rand_probe                                 3, 20-22 64 pixels wide, slices on
+                                                    every MB, QP 0 and 51
+rand_probe                                 4, 30-31 up to 256 MBs wide
+rand_probe                                 2, 40-42 eight streams, 24
+                                                    pictures, stalls up to
+                                                    3,000 cycles
+rand_probe                                 50-51    pruned policy only
+rand_probe                                 60, 73   20 to 40 MBs high, and one
+                                                    picture 144 MBs high
+rand_probe                                 70-72,   random initial state,
+                                           74-77    input gaps of 60 and 70
+                                                    percent, ENABLE cleared,
+                                                    aborts within 200 cycles
+========================================== ======== ===========================
 
-The probe found three faults of the engine, each kept as a test on the
+The probe found four faults of the engine. Each is kept as a test on the
 known-issues list:
 
 * ``cand_framing_i``. A group with wrong framing bound to an MB of an I
@@ -257,6 +273,16 @@ known-issues list:
   picture short and takes a pending commit, the abort markers of the cut
   picture carry the new generation instead of the one in force before that
   start. With a (0,0) descriptor of another stream the markers are right.
+* ``abort_tail``. When the rest of an aborted picture holds a stale group of
+  an older picture of the stream, the stale group is often taken in place of
+  a group of the aborted picture, and a group of the aborted picture then
+  stays on the candidate input until a later MB arrives. In seed 1 this held
+  6 of 18 such pictures.
+
+In the other 6 of those 18, the stale group itself stayed at the head. Pairing
+discards a stale group only for a waiting MB, and the interface does not say
+whether a stale group must leave when no MB follows it, so ``abort_tail``
+counts these cases without failing them.
 
 The probe also found two faults of the testbench, which are fixed. The
 scoreboard did not abort the open picture of a stray descriptor. It also

@@ -175,5 +175,6 @@ margin is small (1.0290 against 1.03), and other content may land above it.
 | Framing errors in I pictures | A group with wrong framing bound to an MB of an I picture gives the record flag IGNORED instead of NOCAND and does not set CAND_FRAMING (`cand_framing_i`). |
 | Stray descriptor of an open picture | A malformed descriptor that names a picture which has entered completely but is still open sets SRC_MALFORMED, but the picture is not aborted and no marker is sent (`malformed_open`). |
 | Generation of a cut picture's markers | When a (0,0) descriptor of the same stream cuts a picture short and takes a pending commit, the markers of the cut picture carry the new generation instead of the one before that start (`malformed_restart`). |
+| Groups held after an abort | When the rest of an aborted picture holds a stale group of an older picture of its stream, a group of the aborted picture can stay on the candidate input until a later MB arrives (`abort_tail`). |
 | A misplaced MB sets CAND_MISSING | A malformed MB of another stream that is dropped can also set CAND_MISSING; the specification leaves this open. |
 | Area | The pool holds about 77,000 flops and the working set about 14,000, as the microarchitecture specifies. |
