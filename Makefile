@@ -69,6 +69,24 @@ clean:
 include tools/flow.mk
 include tools/layout.mk
 
+# -----------------------------------------------------------------------------
+# KLayout DRC of one laid-out unit, e.g. make pnr-drc UNIT=tq_ipred
+# -----------------------------------------------------------------------------
+DRC_DECK    ?= $(FLOW_HOME)/platforms/asap7/drc/asap7.lydrc
+DRC_CORES   ?= 3
+UNIT_RPT     = $(UNIT_DIR)/reports/asap7/$(UNIT)/base
+UNIT_GDS     = $(UNIT_DIR)/results/asap7/$(UNIT)/base/6_final.gds
+
+.PHONY: pnr-drc
+# The deck asks for 8 threads, so KLayout is held to DRC_CORES processors.
+pnr-drc:
+	@test -f $(UNIT_GDS) || { echo "pnr-drc: no GDS $(UNIT_GDS), run make pnr-unit UNIT=$(UNIT)"; exit 1; }
+	@rm -f $(UNIT_RPT)/6_drc.lyrdb
+	taskset -c 0-$$(($(DRC_CORES) - 1)) klayout -zz -rd in_gds=$(abspath $(UNIT_GDS)) \
+	  -rd report_file=$(abspath $(UNIT_RPT))/6_drc.lyrdb -r $(DRC_DECK) \
+	  >$(UNIT_DIR)/drc.log 2>&1 || { tail -n 20 $(UNIT_DIR)/drc.log; exit 1; }
+	python3 pnr/report.py $(UNIT_RPT) $(UNIT_DIR)/logs/asap7/$(UNIT)/base --drc
+
 # Coverage and formal proofs
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
