@@ -44,6 +44,12 @@ ifeq ($(DESIGN_NAME),tq_out)
 export CORE_UTILIZATION   = 30
 endif
 
+# The cost unit has about 11,600 ports, more than the edge of its die holds
+# with a pin on every second track, so its pins take every track
+ifeq ($(DESIGN_NAME),tq_cost)
+export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
+endif
+
 # -----------------------------------------------------------------------------
 # Timing repair
 # -----------------------------------------------------------------------------
