@@ -57,6 +57,13 @@ export HOLD_SLACK_MARGIN  ?= 5
 export SETUP_SLACK_MARGIN ?= 0
 export POST_CTS_TCL        = $(PNR_DIR)hold_repair.tcl
 
+# With 5 ps of margin the cost unit missed hold at BC by 5 ps after routing,
+# on a flop-to-flop path with 13 ps of clock skew, so its hold is repaired
+# with 15 ps
+ifeq ($(DESIGN_NAME),tq_cost)
+export HOLD_SLACK_MARGIN   = 15
+endif
+
 # -----------------------------------------------------------------------------
 # Per-corner timing and routed nets, written at the end of the flow
 # -----------------------------------------------------------------------------
