@@ -82,6 +82,7 @@ layout and equivalence tools is in `tools/` (see `tools/README.rst`).
 | `make coverage` | line and branch coverage of `rtl/core` from the Verilator runs, and the test plan's cover points |
 | `make synth` | the whole design through synthesis for ASAP7 at 533 MHz, with the RAM macros and a table per unit |
 | `make pnr` | unit-by-unit layout with the stock OpenROAD flow (`pnr/config.mk`, `pnr/tq_unit.sdc`), checked by `pnr/report.py` |
+| `make pnr-drc UNIT=name` | KLayout's DRC with the stock flow's ASAP7 deck on the final GDS of one laid-out unit, checked by `pnr/report.py` |
 | `make eq-all` | equivalence of each routed unit netlist with its RTL |
 | `make gls` | the synthesized netlist of the whole design: `clip_i` seed 1, and a start from X through reset |
 
@@ -110,8 +111,9 @@ between records with no backpressure and no input gaps.
 | Input bubbles per switch, pruned policy after a flat last MB | at most 40 | worst 129 and 130, mean 122.5, over 63 switches each | `make test-one TEST=switch_pruned` |
 | Clock, ASAP7 RVT slow corner, 1.876 ns, whole design | met | missed by 90 ps in synthesis's layout estimate | `make synth` |
 | Cells and area, whole design | none | 643,618 cells (165,823 flops), 113,831 um2 with 24 one-port macros | `make synth` |
-| Layout of six units at 1.876 ns, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | met on all six; worst WC setup +55.7 ps, worst BC hold +3.8 ps | `make pnr` |
-| Routed unit netlists against RTL | equivalent | all six proved equivalent | `make eq-all` |
+| Layout of seven units at 1.876 ns, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | met on all seven; worst WC setup +21.4 ps (tq_cost), worst BC hold +3.1 ps (tq_tqr) | `make pnr` |
+| Routed unit netlists against RTL | equivalent | all seven proved equivalent (tq_nbr, tq_pre and tq_regs on earlier RTL) | `make eq-all` |
+| KLayout DRC of unit layouts, stock flow's ASAP7 deck | none set; `pnr/report.py` fails on any violation | not finished on any unit (latch-up rule, see Known issues) | `make pnr-drc` |
 | Synthesized netlist, `clip_i` seed 1 | pass | 8,342 checks passed, 36 MBs compared | `make gls` |
 | Synthesized netlist from X through reset | every control output known | 432 checks passed | `make gls` |
 | Formal proofs | proved | all 5 proofs unbounded, 5 cover tasks reached | `make formal` |
@@ -146,15 +148,50 @@ gives the units laid out.
 
 | Unit | Cells after layout | Area (um2) | Macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) |
 |---|---|---|---|---|---|---|---|
-| tq_tqr | 139,804 | 16,952 | 0 | +136.8 | +44.4 | +740.9 | +3.8 |
+| tq_tqr | 137,505 | 16,840 | 0 | +177.9 | +53.8 | +760.1 | +3.1 |
+| tq_cost (with its tq_tqr) | 227,173 | 26,874 | 0 | +21.4 | +62.5 | +489.7 | +9.4 |
 | tq_ipred | 19,745 | 2,478 | 0 | +286.4 | +17.7 | +808.0 | +5.4 |
 | tq_nbr | 22,364 | 7,890 | 4 line buffers | +131.8 | +45.0 | +434.8 | +6.0 |
 | tq_out | 12,008 | 1,401 | 0 | +597.6 | +11.3 | +654.3 | +5.9 |
 | tq_pre | 61,706 | 8,847 | 4 candidate slots | +55.7 | +27.4 | +393.0 | +5.9 |
 | tq_regs | 91,460 | 26,035 | 4 table RAM | +59.4 | +59.7 | +467.9 | +5.6 |
 
-Every net of the six units is routed with no violation from the detailed
-router. KLayout's DRC and LVS were not run.
+Every net of these units is routed with no violation from the detailed
+router. tq_tqr was laid out again on the RTL with the stage-7 fix of its
+inverse transform, and tq_cost for the first time on the same RTL. tq_ipred
+and tq_out were laid out again on unchanged RTL, with the same figures as
+before. The routed netlists of these four were proved equivalent to the
+RTL (`make eq`). tq_nbr, tq_pre and tq_regs keep the figures of an earlier
+run, and the RTL of tq_nbr and tq_pre has changed since.
+
+tq_cost has about 11,600 ports, more than the edge of its die holds with a
+pin on every second track, so its pins take every track. A first run, on
+the RTL before the stage-7 fix, missed hold at BC by 5.1 ps on a
+flop-to-flop path in the forward transform after routing, so tq_cost
+repairs hold with 15 ps of margin instead of 5 ps.
+
+`make pnr-drc UNIT=name` runs the stock flow's KLayout DRC deck for ASAP7
+on the final GDS of a unit. The deck works hierarchically, and its
+latch-up rule (ACTIVE.LUP.1) grows every transistor region by 30 um before
+it looks for taps. The run on tq_ipred was stopped after 97 minutes, more
+than 80 of them in that rule, and the run on tq_out after 44 minutes in the
+same rule. The run on tq_tqr was stopped after 18 minutes, in the eighth
+rule of the deck, to free memory. No unit therefore has a DRC result.
+Where the deck does finish, it still cannot see all of the layout:
+
+- The RAM macros are abstracts with no layout, so their insides and the
+  spacing of wires to their pins and obstructions are not checked.
+- The unit's own pins are written on the pin datatype (251), which the
+  deck does not read.
+- On test shapes, the deck flagged 10 nm gaps between M4 or M5 wires but
+  not between 18 nm wires on M1, M2 or M3. Spacing on the three lower
+  metals therefore rests on the detailed router's own check.
+
+LVS cannot run for ASAP7 with the installed tools. The stock flow's ASAP7
+platform names no LVS deck, so its LVS step writes only that LVS is not
+supported. The ASAP7 kit carries LVS set-up for commercial tools only, and
+Magic has no ASAP7 technology file, so no transistor netlist can be
+extracted from the GDS for Netgen to compare with the cells' CDL.
 
 The recommended thresholds of the pruned policy (algorithm chapter, Table 6)
 were chosen by a sweep of the model over the same clips that `make ratio`
@@ -166,8 +203,9 @@ margin is small (1.0290 against 1.03), and other content may land above it.
 | Issue | Reason |
 |---|---|
 | Clock missed in synthesis | The whole-design layout estimate misses 1.876 ns by 90 ps, on the stage-7 add and range check of the inverse transform in the inter path's TQR loop (`sum_p6` to `fits_p7`) and the issue path from tq_cost into its TQR loop (-54 ps). The ideal-clock worst path before repair is -317 ps, from the inverse transform's output into the inter SSD's squaring stage. Earlier runs of the same flow gave +6 ps and +3 ps. The paths are not yet fixed in the RTL. |
-| tq_pool, tq_cost and tq_inter not laid out | tq_pool's one attempt stopped at hold repair behind its clock tree, because its port delays count from the clock source while its tree is about 420 ps deep; a virtual clock that follows the tree is the likely fix. tq_cost and tq_inter were not run, although the tq_tqr that is most of each was. The whole design was not laid out. |
-| Sign-off runs not done | KLayout DRC, LVS, an equivalence check of the whole-design netlist and gate-level runs with timing were not run. The gate-level runs are zero-delay. |
+| tq_pool and tq_inter not laid out | tq_pool's one attempt stopped at hold repair behind its clock tree, because its port delays count from the clock source while its tree is about 420 ps deep; a virtual clock that follows the tree is the likely fix. tq_inter was not run, although the tq_tqr that is most of it was. The whole design was not laid out. |
+| Sign-off runs not done | KLayout's DRC did not finish on any unit, because the deck's latch-up rule ran for over 80 minutes on tq_ipred without finishing (`make pnr-drc`). LVS cannot run for ASAP7 with the installed tools, because neither the stock flow nor the kit has an LVS deck for KLayout, Magic or Netgen. An equivalence check of the whole-design netlist and gate-level runs with timing were not run. The gate-level runs are zero-delay. |
+| Blind spots of the DRC deck | The deck cannot see inside the RAM macros, which are abstracts, or the unit's pins on datatype 251, and on test shapes it missed 10 nm gaps between 18 nm wires on M1, M2 and M3 while it flagged them on M4 and M5. |
 | Switch bubbles over the limit in the pruned policy | A stage-1 MB fetches about 203 table words one at a time, 212 cycles from its stage-1 start and about 256 when firmware writes table RAM during the fetch. A flat last MB whose I4 chain stops after block 0 leaves stage 2 after 131 cycles, so stage 2 waits. `switch_pruned` measured up to 130 bubbles per switch and `switch_policy` seed 2 up to 61, against 40. The same wait appears inside pictures after a flat MB (up to 104 cycles). A wider table RAM read or a fetch that skips unchanged tables is the planned fix; it is not built. |
 | Aborts late in `switch_policy` | In seed 1 two abort writes wait on APB behind a shadow write and complete after the pruned-policy picture has left the engine, so the test sees them not taken. The testbench, not the engine, is at fault. |
 | Cost-ratio margin | The pruned policy is within 3% on the test clips only with the recommended thresholds, which were chosen on those clips. With the neighbor-mode exit on, no setting came within 3%. |
