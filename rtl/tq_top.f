@@ -9,6 +9,7 @@ rtl/core/tq_regs.v
 rtl/core/tq_regs_bank.v
 rtl/core/tq_regs_dq.v
 rtl/core/tq_regs_ws.v
+rtl/core/tq_regs_table.v
 rtl/core/tq_regs_pic.v
 rtl/core/tq_pre_cand.v
 rtl/core/tq_pre_spp.v

@@ -323,30 +323,30 @@ module tq_regs (
   assign pslverr = pslverr_q;
   assign prdata  = prdata_q;
 
-  wire        set_bad_address = done_q && bad_address_q;
-  wire        set_write_reject = done_q && write_reject_q;
+  wire         set_bad_address = done_q && bad_address_q;
+  wire         set_write_reject = done_q && write_reject_q;
 
   // ---------------------------------------------------------------------------
   // Table RAM, APB first
   // ---------------------------------------------------------------------------
-  wire        apb_table_read = decide_q && table_read;
-  wire        apb_table_write = write_done && wr_table_q;
-  wire        apb_table = apb_table_read || apb_table_write;
-  wire        fetch_req;
-  wire [12:0] fetch_addr;
-  wire        tbl_grant = !apb_table;
+  wire         apb_table_read = decide_q && table_read;
+  wire         apb_table_write = write_done && wr_table_q;
+  wire         fetch_req;
+  wire [ 10:0] fetch_row;
+  wire         tbl_grant;
+  wire [127:0] tbl_quad;
 
-  tq_ram_sp #(
-      .DEPTH (TQ_BANKS * TQ_TBL_WORDS),
-      .WIDTH (32),
-      .ADDR_W(TQ_TBL_AW)
-  ) u_table (
-      .clk  (clk),
-      .en   (apb_table || fetch_req),
-      .we   (apb_table_write),
-      .addr (apb_table ? addr_q[TQ_TBL_AW+1:2] : fetch_addr),
-      .wdata(wdata_q),
-      .rdata(tbl_rdata)
+  tq_regs_table u_table (
+      .clk        (clk),
+      .apb_read   (apb_table_read),
+      .apb_write  (apb_table_write),
+      .apb_word   (addr_q[TQ_TBL_AW+1:2]),
+      .apb_wdata  (wdata_q),
+      .apb_rdata  (tbl_rdata),
+      .fetch_req  (fetch_req),
+      .fetch_row  (fetch_row),
+      .fetch_grant(tbl_grant),
+      .fetch_rdata(tbl_quad)
   );
 
   // ---------------------------------------------------------------------------
@@ -794,9 +794,9 @@ module tq_regs (
       .bank_thr1     (bank_thr1),
       .bank_thr2     (bank_thr2),
       .fetch_req     (fetch_req),
-      .fetch_addr    (fetch_addr),
+      .fetch_row     (fetch_row),
       .tbl_grant     (tbl_grant),
-      .tbl_rdata     (tbl_rdata),
+      .tbl_quad      (tbl_quad),
       .ws_qp_y       (ws_qp_y),
       .ws_qp_cb      (ws_qp_cb),
       .ws_qp_cr      (ws_qp_cr),

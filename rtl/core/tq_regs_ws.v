@@ -36,11 +36,11 @@ module tq_regs_ws (
     input  wire [  31:0] bank_thr0,
     input  wire [  31:0] bank_thr1,
     input  wire [   1:0] bank_thr2,
-    // table RAM, shared with APB
+    // table RAM quads, shared with APB
     output wire          fetch_req,
-    output wire [  12:0] fetch_addr,
+    output wire [  10:0] fetch_row,
     input  wire          tbl_grant,
-    input  wire [  31:0] tbl_rdata,
+    input  wire [ 127:0] tbl_quad,
     // working set of slot pre_s2_slot
     output wire [   5:0] ws_qp_y,
     output wire [   5:0] ws_qp_cb,
@@ -82,23 +82,44 @@ module tq_regs_ws (
   // ---------------------------------------------------------------------------
   localparam [2:0] PH_MAP = 3'd0;
   localparam [2:0] PH_VBASE = 3'd1;
-  localparam [2:0] PH_SLIST = 3'd2;
-  localparam [2:0] PH_MF = 3'd3;
-  localparam [2:0] PH_LAMBDA = 3'd4;
-  localparam [2:0] PH_RATE = 3'd5;
+  localparam [2:0] PH_RATE = 3'd2;
+  localparam [2:0] PH_LAMBDA = 3'd3;
+  localparam [2:0] PH_SLIST = 3'd4;
+  localparam [2:0] PH_MF = 3'd5;
 
-  localparam [6:0] LAST_MAP = 7'd1;
-  localparam [6:0] LAST_VBASE = 7'd2;
-  localparam [6:0] LAST_SLIST = 7'd23;
-  localparam [6:0] LAST_MF = 7'd47;
-  localparam [6:0] LAST_LAMBDA = 7'd0;
+  localparam integer INDEX_W = 5;
+  localparam integer ROW_W = 7;
+  localparam integer QUAD_W = TQ_TBL_QUAD_W;
+  localparam integer QUAD_WORDS = TQ_TBL_LANES;
+
+  // quad rows inside a bank, every table quad-aligned
+  localparam [ROW_W-1:0] ROW_MF = TQ_TBL_MF[8:2];
+  localparam [ROW_W-1:0] ROW_SLIST = TQ_TBL_SLIST[8:2];
+  localparam [ROW_W-1:0] ROW_VBASE = TQ_TBL_VBASE[8:2];
+  localparam [ROW_W-1:0] ROW_CQPMAP = TQ_TBL_CQPMAP[8:2];
+  localparam [ROW_W-1:0] ROW_LAMBDA = TQ_TBL_LAMBDA[8:2];
+  localparam [ROW_W-1:0] ROW_RATE = TQ_TBL_TOKEN[8:2];
+
   localparam integer TOKEN_WORDS = TQ_TOKEN_ENTRIES / 4;
-  localparam integer LEVEL_GAP = TQ_TBL_LEVEL - TQ_TBL_TOKEN - TOKEN_WORDS;
   localparam integer RATE_WORDS = TOKEN_WORDS + (TQ_LEVEL_ENTRIES + TQ_LAST_ENTRIES) / 4;
-  localparam [6:0] LAST_RATE = RATE_WORDS[6:0] - 7'd1;
+  localparam integer RATE_QUADS = (TQ_TBL_LAST + TQ_LAST_ENTRIES / 4 - TQ_TBL_TOKEN) / QUAD_WORDS;
+  localparam integer TOKEN_TAIL_QUAD = TOKEN_WORDS / QUAD_WORDS;
+  localparam integer TOKEN_TAIL_WORD = TOKEN_TAIL_QUAD * QUAD_WORDS;
+  localparam integer LEVEL_QUAD = (TQ_TBL_LEVEL - TQ_TBL_TOKEN) / QUAD_WORDS;
+  localparam integer VBASE_WORDS = 6;
+
+  localparam [INDEX_W-1:0] LAST_MAP = 5'd1;
+  localparam [INDEX_W-1:0] LAST_VBASE = 5'd1;
+  localparam [INDEX_W-1:0] LAST_RATE = RATE_QUADS[INDEX_W-1:0] - 5'd1;
+  localparam [INDEX_W-1:0] LAST_LAMBDA = 5'd0;
+  localparam [INDEX_W-1:0] TOKEN_TAIL = TOKEN_TAIL_QUAD[INDEX_W-1:0];
+  localparam [INDEX_W-1:0] LEVEL_START = LEVEL_QUAD[INDEX_W-1:0];
+  localparam [INDEX_W-1:0] LAST_SLIST = TQ_LISTS[INDEX_W-1:0] - 5'd1;
+  localparam [INDEX_W-1:0] LAST_MF = 2 * TQ_LISTS[INDEX_W-1:0] - 5'd1;
 
   localparam integer MF_W = TQ_LISTS * 16 * TQ_MF_BITS;
   localparam integer LS_W = TQ_LISTS * 16 * TQ_LS_BITS;
+  localparam integer LIST_LS_W = 16 * TQ_LS_BITS;
   localparam integer TOKEN_W = TQ_TOKEN_ENTRIES * 8;
   localparam integer LEVEL_W = TQ_LEVEL_ENTRIES * 8;
   localparam integer LAST_W = TQ_LAST_ENTRIES * 8;
@@ -123,6 +144,21 @@ module tq_regs_ws (
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // 0 with x and y even, 1 with both odd, 2 otherwise
+  function [1:0] position_class;
+    input x_odd;
+    input y_odd;
+    begin
+      if (!x_odd && !y_odd) begin
+        position_class = 2'd0;
+      end else if (x_odd && y_odd) begin
+        position_class = 2'd1;
+      end else begin
+        position_class = 2'd2;
+      end
+    end
+  endfunction
 
   // colour component of a scaling list
   function [1:0] list_comp;
@@ -220,9 +256,9 @@ module tq_regs_ws (
   reg [2:0] mod_y_q;
   reg [2:0] mod_cb_q;
   reg [2:0] mod_cr_q;
-  reg [VWORD_W-1:0] vword_q[0:2];
+  reg [VWORD_W-1:0] vbase_q[0:VBASE_WORDS-1];
   reg [2:0] phase_q;
-  reg [6:0] index_q;
+  reg [INDEX_W-1:0] index_q;
 
   assign fetch_bank = bank_q;
 
@@ -256,20 +292,22 @@ module tq_regs_ws (
   end
 
   // ---------------------------------------------------------------------------
-  // Read issue
+  // Quad issue
   // ---------------------------------------------------------------------------
-  reg  [6:0] phase_last;
-  reg  [8:0] word;
-  wire [2:0] mf_list = index_q[5:3];
+  reg [INDEX_W-1:0] phase_last;
+  reg [ROW_W-1:0] row;
+  wire [2:0] mf_list = index_q[3:1];
   wire [1:0] mf_comp = list_comp(mf_list);
-  reg  [2:0] mod_sel;
-  wire [8:0] mf_row = {1'b0, mf_list, 5'd0} + {2'b00, mf_list, 4'd0} + {3'd0, mod_sel, 3'd0};
+  reg [2:0] mf_mod;
+  wire [ROW_W-1:0] mf_list_row = {1'b0, mf_list, 3'd0} + {2'd0, mf_list, 2'd0};
+  wire [ROW_W-1:0] mf_row = mf_list_row + {3'd0, mf_mod, index_q[0]};
+  wire [1:0] map_quad = index_q[0] ? qpi_cr_q[5:4] : qpi_cb_q[5:4];
 
   always @(*) begin
-    case (phase_q == PH_MF ? mf_comp : index_q[1:0])
-      2'd1:    mod_sel = mod_cb_q;
-      2'd2:    mod_sel = mod_cr_q;
-      default: mod_sel = mod_y_q;
+    case (mf_comp)
+      2'd1:    mf_mod = mod_cb_q;
+      2'd2:    mf_mod = mod_cr_q;
+      default: mf_mod = mod_y_q;
     endcase
   end
 
@@ -277,64 +315,60 @@ module tq_regs_ws (
     case (phase_q)
       PH_MAP: begin
         phase_last = LAST_MAP;
-        word = TQ_TBL_CQPMAP[8:0] + {5'd0, index_q[0] ? qpi_cr_q[5:2] : qpi_cb_q[5:2]};
+        row = ROW_CQPMAP + {5'd0, map_quad};
       end
       PH_VBASE: begin
         phase_last = LAST_VBASE;
-        word = TQ_TBL_VBASE[8:0] + {6'd0, mod_sel};
+        row = ROW_VBASE + {6'd0, index_q[0]};
       end
-      PH_SLIST: begin
-        phase_last = LAST_SLIST;
-        word = TQ_TBL_SLIST[8:0] + {2'd0, index_q};
-      end
-      PH_MF: begin
-        phase_last = LAST_MF;
-        word = TQ_TBL_MF[8:0] + mf_row + {6'd0, index_q[2:0]};
+      PH_RATE: begin
+        phase_last = LAST_RATE;
+        row = ROW_RATE + {2'd0, index_q};
       end
       PH_LAMBDA: begin
         phase_last = LAST_LAMBDA;
-        word = TQ_TBL_LAMBDA[8:0] + {4'd0, qp_q[5:1]};
+        row = ROW_LAMBDA + {4'd0, qp_q[5:3]};
       end
-      // the free words between the token and level tables are skipped
+      PH_SLIST: begin
+        phase_last = LAST_SLIST;
+        row = ROW_SLIST + {4'd0, index_q[2:0]};
+      end
       default: begin
-        phase_last = LAST_RATE;
-        word = TQ_TBL_TOKEN[8:0] + {2'd0, index_q} +
-            (index_q >= TOKEN_WORDS[6:0] ? LEVEL_GAP[8:0] : 9'd0);
+        phase_last = LAST_MF;
+        row = ROW_MF + mf_row;
       end
     endcase
   end
 
-  // The table address is registered before the RAM, so the word sums above stay off the APB
-  // address mux. The dequantizer bases need the chroma map words, so they wait until the
-  // map has been read back.
-  reg         map_done_q;
-  reg  [12:0] addr_q;
-  reg  [ 2:0] addr_phase_q;
-  reg  [ 6:0] addr_index_q;
-  wire        issue = addr_valid_q && tbl_grant;
-  wire        gen_hold = (phase_q == PH_VBASE) && !map_done_q;
-  wire        gen_step = busy_q && !prep_q && !gen_done_q && !gen_hold && (!addr_valid_q || issue);
+  // The row is registered before the RAM, so the sums above stay off the APB address mux.
+  // The scaling lists and multipliers need the chroma map words, which the rate quads
+  // in between give time to return.
+  reg  [TQ_TBL_ROW_AW-1:0] row_q;
+  reg  [              2:0] addr_phase_q;
+  reg  [      INDEX_W-1:0] addr_index_q;
+  wire                     issue = addr_valid_q && tbl_grant;
+  wire                     gen_step = busy_q && !prep_q && !gen_done_q && (!addr_valid_q || issue);
 
-  assign fetch_req  = addr_valid_q;
-  assign fetch_addr = addr_q;
+  assign fetch_req = addr_valid_q;
+  assign fetch_row = row_q;
 
-  reg [ 2:0] rd1_phase_q;
-  reg [ 6:0] rd1_index_q;
-  reg [ 2:0] rd2_phase_q;
-  reg [ 6:0] rd2_index_q;
-  reg [31:0] rd2_data_q;
+  reg [        2:0] rd1_phase_q;
+  reg [INDEX_W-1:0] rd1_index_q;
+  reg [        2:0] rd2_phase_q;
+  reg [INDEX_W-1:0] rd2_index_q;
+  reg [ QUAD_W-1:0] rd2_data_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q      <= PH_MAP;
-      index_q      <= 7'd0;
+      index_q      <= {INDEX_W{1'b0}};
       gen_done_q   <= 1'b0;
       addr_valid_q <= 1'b0;
       rd1_valid_q  <= 1'b0;
       rd2_valid_q  <= 1'b0;
     end else if (launch) begin
       phase_q      <= PH_MAP;
-      index_q      <= 7'd0;
+      index_q      <= {INDEX_W{1'b0}};
       gen_done_q   <= 1'b0;
       addr_valid_q <= 1'b0;
       rd1_valid_q  <= 1'b0;
@@ -349,14 +383,14 @@ module tq_regs_ws (
       end
       if (gen_step) begin
         if (index_q == phase_last) begin
-          index_q <= 7'd0;
-          if (phase_q == PH_RATE) begin
+          index_q <= {INDEX_W{1'b0}};
+          if (phase_q == PH_MF) begin
             gen_done_q <= 1'b1;
           end else begin
             phase_q <= phase_q + 3'd1;
           end
         end else begin
-          index_q <= index_q + 7'd1;
+          index_q <= index_q + 5'd1;
         end
       end
     end
@@ -364,7 +398,7 @@ module tq_regs_ws (
 
   always @(posedge clk) begin
     if (gen_step) begin
-      addr_q       <= {bank_q, word};
+      row_q        <= {bank_q, row};
       addr_phase_q <= phase_q;
       addr_index_q <= index_q;
     end
@@ -379,27 +413,19 @@ module tq_regs_ws (
     if (rd1_valid_q) begin
       rd2_phase_q <= rd1_phase_q;
       rd2_index_q <= rd1_index_q;
-      rd2_data_q  <= tbl_rdata;
+      rd2_data_q  <= tbl_quad;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Word processing
+  // Quad processing
   // ---------------------------------------------------------------------------
-  wire [1:0] map_lane = rd2_index_q[0] ? qpi_cr_q[1:0] : qpi_cb_q[1:0];
-  wire [5:0] map_qp = rd2_data_q[{map_lane, 3'b000}+:TQ_QP_W];
-  wire       take_map = rd2_valid_q && rd2_phase_q == PH_MAP;
-  wire       take_vbase = rd2_valid_q && rd2_phase_q == PH_VBASE;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      map_done_q <= 1'b0;
-    end else if (launch) begin
-      map_done_q <= 1'b0;
-    end else if (take_map && rd2_index_q[0]) begin
-      map_done_q <= 1'b1;
-    end
-  end
+  // chroma QP map entry qPI sits in byte qPI mod 16 of its quad
+  wire    [3:0] map_byte = rd2_index_q[0] ? qpi_cr_q[3:0] : qpi_cb_q[3:0];
+  wire    [5:0] map_qp = rd2_data_q[{map_byte, 3'b000}+:TQ_QP_W];
+  wire          take_map = rd2_valid_q && rd2_phase_q == PH_MAP;
+  wire          take_vbase = rd2_valid_q && rd2_phase_q == PH_VBASE;
+  integer       v;
 
   always @(posedge clk) begin
     if (take_map && !rd2_index_q[0]) begin
@@ -408,31 +434,43 @@ module tq_regs_ws (
     if (take_map && rd2_index_q[0]) begin
       mod_cr_q <= mod6(map_qp);
     end
-    if (take_vbase) begin
-      vword_q[rd2_index_q[1:0]] <= rd2_data_q[VWORD_W-1:0];
+    for (v = 0; v < VBASE_WORDS; v = v + 1) begin
+      if (take_vbase && rd2_index_q[0] == (v >= QUAD_WORDS)) begin
+        vbase_q[v] <= rd2_data_q[(v%QUAD_WORDS)*32+:VWORD_W];
+      end
     end
   end
 
-  // level scales of one scaling-list word, four positions of row j
-  wire    [        2:0] ls_list = rd2_index_q[4:2];
-  wire                  ls_row_odd = rd2_index_q[0];
-  wire    [VWORD_W-1:0] ls_vword = vword_q[list_comp(ls_list)];
-  reg     [       63:0] ls_word;
-  reg     [        1:0] ls_class;
-  reg     [        7:0] ls_base;
-  integer               lane;
+  // the three free words after the token table are dropped
+  wire    [  INDEX_W-1:0] level_quad = rd2_index_q - LEVEL_START;
+
+  // Level scales of one list, base byte by position class. The base word of the list is
+  // selected a cycle ahead, while its quad is in the RAM, so the multiply starts from flops.
+  wire    [          2:0] ls_list = rd2_index_q[2:0];
+  wire    [          1:0] ls_comp = list_comp(rd1_index_q[2:0]);
+  reg     [          2:0] ls_mod;
+  reg     [  VWORD_W-1:0] ls_vbase_q;
+  reg     [LIST_LS_W-1:0] ls_quad;
+  integer                 p;
 
   always @(*) begin
-    for (lane = 0; lane < 4; lane = lane + 1) begin
-      if (lane[0] == 1'b0 && !ls_row_odd) begin
-        ls_class = 2'd0;
-      end else if (lane[0] == 1'b1 && ls_row_odd) begin
-        ls_class = 2'd1;
-      end else begin
-        ls_class = 2'd2;
-      end
-      ls_base = ls_vword[{ls_class, 3'b000}+:8];
-      ls_word[lane*16+:16] = rd2_data_q[lane*8+:8] * ls_base;
+    case (ls_comp)
+      2'd1:    ls_mod = mod_cb_q;
+      2'd2:    ls_mod = mod_cr_q;
+      default: ls_mod = mod_y_q;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (rd1_valid_q && rd1_phase_q == PH_SLIST) begin
+      ls_vbase_q <= vbase_q[ls_mod];
+    end
+  end
+
+  always @(*) begin
+    for (p = 0; p < 16; p = p + 1) begin
+      ls_quad[p*TQ_LS_BITS+:TQ_LS_BITS] = rd2_data_q[p*8+:8] *
+          ls_vbase_q[{position_class(p[0], p[2]), 3'b000}+:8];
     end
   end
 
@@ -506,10 +544,18 @@ module tq_regs_ws (
                 qp_cb_q <= map_qp;
               end
             end
-            PH_SLIST:  ls_q[rd2_index_q[4:0]*64+:64] <= ls_word;
-            PH_MF:     mf_q[rd2_index_q[5:0]*32+:32] <= rd2_data_q;
-            PH_LAMBDA: lambda_q <= qp_y_q[0] ? rd2_data_q[31:16] : rd2_data_q[15:0];
-            PH_RATE:   rate_q[rd2_index_q*32+:32] <= rd2_data_q;
+            PH_RATE: begin
+              if (rd2_index_q < TOKEN_TAIL) begin
+                rate_q[rd2_index_q*QUAD_W+:QUAD_W] <= rd2_data_q;
+              end else if (rd2_index_q == TOKEN_TAIL) begin
+                rate_q[TOKEN_TAIL_WORD*32+:32] <= rd2_data_q[31:0];
+              end else begin
+                rate_q[TOKEN_WORDS*32+level_quad*QUAD_W+:QUAD_W] <= rd2_data_q;
+              end
+            end
+            PH_LAMBDA: lambda_q <= rd2_data_q[{qp_q[2:0], 4'b0000}+:TQ_LAMBDA_BITS];
+            PH_SLIST:  ls_q[ls_list*LIST_LS_W+:LIST_LS_W] <= ls_quad;
+            PH_MF:     mf_q[rd2_index_q[3:0]*QUAD_W+:QUAD_W] <= rd2_data_q;
             default:   ;
           endcase
         end

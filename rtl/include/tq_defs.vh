@@ -235,6 +235,10 @@ localparam integer TQ_ERR_W            = 9;
 // -----------------------------------------------------------------------------
 localparam integer TQ_TBL_WORDS     = 512;
 localparam integer TQ_TBL_AW        = 13;    // 16 banks x 512 words
+localparam integer TQ_TBL_LANES     = 4;     // lane = word mod 4
+localparam integer TQ_TBL_ROWS      = 2048;  // row = word div 4
+localparam integer TQ_TBL_ROW_AW    = 11;
+localparam integer TQ_TBL_QUAD_W    = 128;
 localparam integer TQ_TBL_MF        = 'h000; // 288 words, two 16-bit values each
 localparam integer TQ_TBL_SLIST     = 'h120; // 24 words, four bytes each
 localparam integer TQ_TBL_VBASE     = 'h138; // 6 words, three bytes each
