@@ -180,3 +180,104 @@ module tq_regs_chk (
 endmodule
 
 bind tq_regs tq_regs_chk u_tq_regs_chk (.*);
+
+// -----------------------------------------------------------------------------
+// Working-set fetch
+// -----------------------------------------------------------------------------
+module tq_regs_ws_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        launch,
+    input logic        busy_q,
+    input logic        finish,
+    input logic        issue,
+    input logic        fetch_req,
+    input logic [10:0] fetch_row,
+    input logic        tbl_grant,
+    input logic [ 2:0] addr_phase_q,
+    input logic        rd2_valid_q,
+    input logic [ 2:0] rd2_phase_q
+);
+
+  // Quads of one fetch, and the cycles from launch to finish with the RAM free
+  localparam int QUADS = 55;
+  localparam int FINISH_AGE = 60;
+  localparam logic [2:0] PH_MAP = 3'd0;
+  localparam logic [2:0] PH_SLIST = 3'd4;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  int age;
+  int stolen;
+  int issued;
+  int maps;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age    <= 0;
+      stolen <= 0;
+      issued <= 0;
+      maps   <= 0;
+    end else if (launch) begin
+      age    <= 1;
+      stolen <= 0;
+      issued <= 0;
+      maps   <= 0;
+    end else if (busy_q) begin
+      age    <= age + 1;
+      stolen <= stolen + int'(fetch_req && !tbl_grant);
+      issued <= issued + int'(issue);
+      maps   <= maps + int'(rd2_valid_q && rd2_phase_q == PH_MAP);
+    end
+  end
+
+  // a request waits for the RAM with its row held
+  a_request_held :
+  assert property (fetch_req && !tbl_grant && !launch |=> fetch_req && $stable(fetch_row));
+
+  // the scaling lists and multipliers are read after both map words returned
+  a_map_before_lists :
+  assert property (issue && addr_phase_q >= PH_SLIST |-> maps == 2);
+
+  // every quad once, and one cycle late for each cycle APB took the RAM
+  a_all_quads :
+  assert property (finish |-> issued == QUADS);
+  a_fetch_bound :
+  assert property (busy_q |-> age <= FINISH_AGE + stolen)
+  else $error("fetch running %0d cycles, %0d taken by APB", age, stolen);
+  a_finish_exact :
+  assert property (finish |-> age == FINISH_AGE + stolen);
+
+endmodule
+
+bind tq_regs_ws tq_regs_ws_chk u_tq_regs_ws_chk (.*);
+
+// -----------------------------------------------------------------------------
+// Table RAM lanes
+// -----------------------------------------------------------------------------
+module tq_regs_table_chk (
+    input logic       clk,
+    input logic       apb_read,
+    input logic       apb_write,
+    input logic       fetch_req,
+    input logic       fetch_grant,
+    input logic [3:0] lane_en
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  a_one_apb_access :
+  assert property (!(apb_read && apb_write));
+  a_apb_one_lane :
+  assert property (apb_read || apb_write |-> $onehot(lane_en) && !fetch_grant);
+  a_fetch_four_lanes :
+  assert property (fetch_req && fetch_grant |-> lane_en == 4'hF);
+  a_lanes_idle :
+  assert property (!(apb_read || apb_write) && !fetch_req |-> lane_en == 4'h0);
+
+endmodule
+
+bind tq_regs_table tq_regs_table_chk u_tq_regs_table_chk (.*);
