@@ -40,6 +40,8 @@ module tb_regs;
   localparam int SS_ENABLED = 4;
   localparam int SS_PIC_OPEN = 16;
 
+  // regs_ws_done after a launching pre_s1_start, with the table RAM free
+  localparam int FETCH_CYCLES = 61;
   localparam int FETCH_LIMIT = 300;
   localparam int WATCHDOG_CYCLES = 2_000_000;
 
@@ -154,6 +156,7 @@ module tb_regs;
   int max_table_wait = 0;
   int fetch_cycles_idle = 0;
   int fetch_cycles_busy = 0;
+  int fetch_apb_accesses = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -738,8 +741,10 @@ module tb_regs;
 
   task automatic apb_traffic_during_fetch(int slot);
     bit [31:0] data;
+    fetch_apb_accesses = 0;
     while (!regs_ws_done[slot]) begin
       int w = $urandom_range(0, 511);
+      fetch_apb_accesses++;
       if ($urandom_range(0, 1) == 1) begin
         model.table_word[12][w] = $urandom;
         wr(t_word(12, w), model.table_word[12][w]);
@@ -762,7 +767,7 @@ module tb_regs;
     wr(s_reg(5, 4), 32'h1);
     fetch_one(0, 5, 1, 0, 0, 0, 10, 1, 1'b0, cycles);
     fetch_cycles_idle = cycles;
-    check(cycles < FETCH_LIMIT, $sformatf("fetch took %0d cycles", cycles));
+    check_eq(cycles, FETCH_CYCLES, "fetch cycles with the table RAM free");
     fetch_one(1, 5, 1, 1, 0, 25, 10, 1, 1'b0, cycles);
     retire(0);
     fetch_one(0, 5, 1, 2, 0, -26, 10, 1, 1'b0, cycles);
@@ -773,6 +778,9 @@ module tb_regs;
     wr(s_reg(5, 4), 32'h1);
     fetch_one(1, 5, 2, 0, 0, 5, 11, 2, 1'b1, cycles);
     fetch_cycles_busy = cycles;
+    // every table access takes one RAM cycle from the fetch at most
+    check(cycles <= FETCH_CYCLES + fetch_apb_accesses, $sformatf(
+          "fetch took %0d cycles beside %0d table accesses", cycles, fetch_apb_accesses));
     @(negedge clk);
     pre_s2_slot <= 1'b0;
     @(negedge clk);
