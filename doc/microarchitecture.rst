@@ -28,6 +28,7 @@ Register file tq_regs        all   APB4 slave, banks, commit, generations,
               tq_regs_bank   all   the banks' scalar registers
               tq_regs_dq     1-3   descriptor queue
               tq_regs_ws     1, 2  per-MB working-set fetch and store
+              tq_regs_table  all   table RAM lanes, APB before the fetch
 Pre-analysis  tq_pre         1     source ingest, source buffer, stage-1
                                    slot ring, abort discards
               tq_pre_cand    1     candidate skid buffer, pairing, candidate
@@ -211,40 +212,56 @@ ws_qid              2
 =================== ========= ==============================================
 
 The table RAM is built as four one-port RAMs of 2,048 32-bit words, one per
-word lane. Table word ``w`` (bank ``k``, offset ``o``, so ``w`` is 512 k + o)
-is held in lane ``w`` mod 4 at row ``w`` div 4, and a row of the four lanes
-is a quad. Every table that the fetch reads starts on a quad boundary, so
-the fetch reads one quad a cycle. An APB access to the table RAM uses the
-lane of its word alone but takes the cycle, and the fetch issues no quad in
-that cycle. APB accesses therefore go first, and a table read returns its
-word from the lane that ``PADDR`` bits 3:2 select.
+word lane, in ``tq_regs_table``. Table word ``w`` (bank ``k``, offset ``o``,
+so ``w`` is 512 k + o) is held in lane ``w`` mod 4 at row ``w`` div 4, and a
+row of the four lanes is a quad. Every table that the fetch reads starts on a
+quad boundary, so the fetch reads one quad a cycle. An APB access to the
+table RAM enables the lane of its word alone but takes the cycle, and the
+fetch issues no quad in that cycle. APB accesses therefore go first, and a
+table read returns its word from the lane that ``PADDR`` bits 3:2 select.
 
-Table 5 gives the fetch order. The scaling lists and the multipliers are
-indexed by the QP mod 6 of each component, which the chroma map gives, so
-they are read after the map words have returned. The rate tables, which do
-not depend on the QP, are read in between, so this wait costs no cycle.
+Table 5 gives the fetch order. The chroma multipliers and every level scale
+depend on the chroma QPs, which the map words give, so they are read after
+the map words have returned. The rate tables, which do not depend on the QP,
+are read in between, so this wait costs no cycle.
 
 Table 5. Working-set fetch order.
 
 ===================== ====== ================================================
 Step                  Quads  Content
 ===================== ====== ================================================
-Chroma QP map         2      the quads holding the Cb and Cr map words
-Dequantizer bases     2      all six base words, kept for the three
-                             components
+Chroma QP map         2      the quad holding the Cb map entry, then the one
+                             holding the Cr entry (the same quad twice when
+                             both fall in it)
+Dequantizer bases     2      words 0x138 to 0x13F, of which the six base
+                             words are kept
 Rate tables           32     token, level and last tables, offsets 0x170 to
                              0x1EF, with the three free words after the token
                              table dropped
 Lambda                1      the quad holding the MB QP's lambda word
-Scaling lists         6      24 words, ``LS`` formed as they arrive
-Multipliers           12     two quads per list, at the row of its QP mod 6
+Scaling lists         6      one list a quad, ``LS`` formed as it arrives
+                             with the base word of the list's component
+Multipliers           12     two quads per list, at the row of the list's
+                             QP mod 6
 ===================== ====== ================================================
 
-The 55 quads take 55 cycles with no APB traffic and the fetch ends about 60
-cycles after ``pre_s1_start``. APB transfers take at least three cycles, so
-back-to-back table writes stretch it to about 80. The shortest stage-2 MB,
-an I MB whose chain stops after block 0, holds stage 2 for 131 cycles, so
-the fetch never delays stage 2.
+The row address is registered before the RAM and the quad is registered once
+before it is used. With the table RAM free, ``regs_ws_done`` of the slot is
+set 61 cycles after the ``pre_s1_start`` that launches the fetch, and every
+cycle in which an APB table access meets a waiting quad adds one cycle. A
+table write transfer takes at least four cycles, so back-to-back table writes
+stretch the fetch to about 80 cycles. The shortest stage-2 MB, an I MB whose
+chain stops after block 0, holds stage 2 for 131 cycles, so the fetch does
+not delay stage 2.
+
+tq_regs_ws runs one fetch at a time. A ``pre_s1_start`` for the other slot
+while a fetch runs is held, and it is launched in the cycle that fetch
+finishes. Each fetch sets only its own slot's ``regs_ws_done``. A later start
+for the slot of a held start replaces it. A ``pre_s1_start`` for the slot
+whose fetch is running, which follows a stage-1 drop of that slot's MB,
+cancels the running fetch at once. Its reads in flight are discarded, it sets
+no done flag, and the new fetch starts from the first quad, while a held
+start for the other slot keeps waiting.
 
 3 Neighbor context
 ==================
