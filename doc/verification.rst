@@ -358,27 +358,25 @@ Table 5a. Switch bubbles with the policy toggled.
 ================================= ============ ======== ========
 Figure                            Limit        Seed 1   Seed 2
 ================================= ============ ======== ========
-Switches measured                 at least 200 212      226
-Bubbles per switch, mean                       2.1      2.3
-Bubbles per switch, worst         40           17       61
+Switches measured                 at least 200 213      226
+Bubbles per switch, mean                       2.0      2.0
+Bubbles per switch, worst         40           2        2
 Starts after an aborted picture                17       15
 Starts with the source idle                    3        2
-Starts without a switch, worst                 3        2
-MB starts inside pictures, worst               115      77
+Starts without a switch, worst                 2        2
+MB starts inside pictures, worst               2        2
 ================================= ============ ======== ========
 
-Both seeds fail. Seed 2 exceeds the limit with a worst switch of 61 bubbles,
-60 of them waiting for the new MB's slot, which showed full 254 cycles after
-the MB's stage-1 start and 61 cycles after the release. Seed 1 stays within
-the limit, with a worst switch of 17 bubbles, but two of its aborts were not
-taken. The abort write queues on APB behind a whole shadow write, and in the
-pruned policy the rest of the picture can leave the engine before it
-completes. In an earlier run of the same seed, a print added to a scratch
-copy of the test showed these two writes completing 4,950 and 3,059 cycles
-after their MB was taken, while most other aborts completed within 11
-cycles. The cause was found by reading the testbench. The test is on the
-known-issues list for both reasons. The shortest lead of the new picture's
-first MB in stage 1 fell from 406 cycles in the full policy to 195 and 193.
+Both seeds meet the limit, and stage 2 never waited for a new MB's slot
+after a release. Seed 2 passes. Seed 1 still fails, because two of its
+aborts were not taken. The abort write queues on APB behind a whole shadow
+write, and in the pruned policy the rest of the picture can leave the engine
+before it completes. In an earlier run of the same seed, a print added to a
+scratch copy of the test showed these two writes completing 4,950 and 3,059
+cycles after their MB was taken, while most other aborts completed within 11
+cycles. The cause was found by reading the testbench. The test stays on the
+known-issues list for this reason alone. The shortest lead of the new
+picture's first MB in stage 1 was 195 and 164 cycles.
 
 Table 5b gives the figures of ``switch_pruned`` as ``make test-one
 TEST=switch_pruned`` printed them.
@@ -389,37 +387,33 @@ Table 5b. Switch bubbles after a flat last MB, pruned policy.
 Figure                                  Limit Seed 1   Seed 2
 ======================================= ===== ======== ========
 Switches measured                             63       63
-Bubbles per switch, mean                      122.5    122.4
-Bubbles per switch, worst               40    129      130
-Stage 2 of the last old MB, mean              131.0    131.2
-Fill without table writes, mean               212.0    212.0
-Fill with table writes, mean                  256.4    256.5
-Fill with table writes, worst                 258      259
-Fill from the descriptor, worst               261      262
-Table writes per fill, mean                   45.4     45.5
-MB starts after a flat MB, mean               85.8     87.1
-MB starts after a flat MB, worst              104      103
-MB starts after a noisy MB, worst             2        34
+Bubbles per switch, mean                      2.0      2.0
+Bubbles per switch, worst               40    2        2
+Stage 2 of the last old MB, mean              131.0    131.0
+Switches where stage 2 waited for a slot      0        0
+Table writes during first-MB fills            1,132    1,135
+MB starts after a flat MB, worst              2        2
+MB starts after a noisy MB, worst             2        2
 ======================================= ===== ======== ========
-
-A fill is counted from the stage-1 start of a picture's first MB to the
-cycle its slot shows full.
 
 The first MB of a new picture starts stage 1 three cycles after its
 descriptor is accepted, two cycles after the last MB of the old picture
 starts stage 2, because the descriptor waits for the slot that the MB before
-that one frees. The flat last MB releases stage 2 after 131 cycles. The new
-MB's slot shows full 212 cycles after its stage-1 start without table writes
-and 256 cycles after it when about 45 table writes complete during the
-fetch, so each write delays the fetch by about one cycle. Stage 2 starts one
-cycle after the slot shows full. A switch thus takes about 83 bubbles
-without table writes and 127 with them on average, against the limit of 40,
-and the test is on the known-issues list. The same exposure occurs at an MB
-start inside a picture after a flat MB, which is not a switch under the
-definition. Every record and pixel packet matched the model, and all 96 flat
+that one frees. The flat last MB releases stage 2 after 131 cycles, 129
+cycles after the new MB's stage-1 start. The working-set fetch reads a quad a
+cycle and ends 61 cycles after its start with the table RAM free, and the
+table writes that firmware makes during the fill add one cycle each, so the
+new MB's slot is full before the release in every switch. Each switch then
+takes the 2 bubbles of any stage-2 restart, as does every MB start inside a
+picture. Every record and pixel packet matched the model, and all 96 flat
 MBs stopped after block 0 in each seed. With only the mb I_NxN field at 255,
 an earlier version of the stimulus stopped 11 of 96, because the I16 rate of
 a flat MB counts the tokens of 17 empty blocks.
+
+Before the table RAM was split into four lanes, the fetch read one word a
+cycle and took 212 cycles from the stage-1 start, 256 with table writes.
+``switch_pruned`` then measured a mean of 122.5 bubbles per switch and a
+worst of 130, and ``switch_policy`` seed 2 a worst of 61.
 
 7 Mutants
 =========
@@ -538,6 +532,11 @@ row changes. The early termination split the issue condition of the I4 chain
 into a full-policy and a pruned term, so the text of m01 no longer exists. m01
 left the table, and m41 was drawn over the cost unit's files as a control row.
 
+The four-lane table RAM rewrote the working-set fetch, so the text of m22
+(the reset value of the fetch index) and m24 (the position class of a level
+scale) no longer exists. Both rows left the table, and m45 (control) and m46
+(data) were drawn over ``tq_regs_ws.v`` in their place. m23 kept its line.
+
 7.4 Output formatter rows
 -------------------------
 
@@ -555,10 +554,11 @@ counts it as started. ``abort_out`` kills m13 and m15.
 m14 moves the hold point of the marker queue from eight markers to nine. The
 specification says only that a descriptor waits while abort markers are held
 back, and gives no count, so no test can check the hold point against it,
-and the row is waived. m22 changes the reset value of ``index_q`` in the
-working-set fetch, which every launch clears before it is read. eqy compares
-the next state of matched registers, which differs under reset, so it cannot
-prove this sequential equivalence, and the row is waived as well.
+and the row is waived. m45 changes the reset value of ``bank_q`` in the
+working-set fetch, which every launch loads before the bank scalars it
+selects are sampled. eqy compares the next state of matched registers, which
+differs under reset, so it cannot prove this sequential equivalence, and the
+row is waived as well.
 
 7.5 Pruned-policy rows
 ----------------------
@@ -601,15 +601,20 @@ were not checked by hand.
 ------------
 
 ``make mutants`` in the CI entry point, with eight jobs on an 8-core machine,
-ran all 36 rows of this table on the current RTL. It killed 32 rows, proved
-2 equivalent (m02 and m23) and left 2 waived (m14 and m22), with no
-survivor, no build error and no line gone. The 18 control rows and 18 data
-rows are spread over all units. Before that run, rows whose text had moved
+ran all 36 rows of the table as it then stood. It killed 32 rows, proved 2
+equivalent (m02 and m23) and left 2 waived (m14 and m22), with no survivor,
+no build error and no line gone. Before that run, rows whose text had moved
 with the registered ports and the shared transform modules were moved to
 their new lines, m25 to m27 left the table because the reset gates they
 planted into were replaced by the input buffers, and m42 to m44 were drawn in
 their place. m32 now names ``mvp_neighbors``, because the random streams of
-``rand_inter`` changed and no longer reach its case. Table 9 gives every row.
+``rand_inter`` changed and no longer reach its case.
+
+After the table RAM change, ``make mutants MUTANT_UNITS=regs`` ran the three
+regs rows (m23, m45 and m46) alone. It proved m23 equivalent, killed m46 and
+left m45 waived. The other rows were not run again. The 18 control rows and
+18 data rows are spread over all units. Table 9 gives every row of the
+current table, the regs rows from their later run.
 
 Table 9. Mutant results of the last run.
 
@@ -632,9 +637,7 @@ m16  pool  control top:abort_lag                    killed
 m17  pool  data    top:abort_lag                    killed
 m18  pool  data    top:abort_lag                    killed
 m20  pre   control top:abort_lag                    killed
-m22  regs  control unit:dv/unit/regs/tb_regs.f      waived
 m23  regs  data    unit:dv/unit/regs/tb_regs.f      equivalent
-m24  regs  data    unit:dv/unit/regs/tb_regs.f      killed
 m28  tqr   control unit:dv/unit/tqr/tb_tqr.f        killed
 m29  tqr   data    unit:dv/unit/tqr/tb_tqr.f        killed
 m30  tqr   data    unit:dv/unit/tqr/tb_tqr.f        killed
@@ -652,6 +655,8 @@ m41  cost  control unit:dv/unit/cost/tb_cost_seq.f  killed
 m42  axis  control top:rand_inter                   killed
 m43  axis  control top:rand_inter                   killed
 m44  axis  control top:rand_inter                   killed
+m45  regs  control unit:dv/unit/regs/tb_regs.f      waived
+m46  regs  data    unit:dv/unit/regs/tb_regs.f      killed
 ==== ===== ======= ================================ ==========
 
 8 Formal proofs
