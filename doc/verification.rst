@@ -333,7 +333,7 @@ Table 5. Switch bubbles.
 ================================= ============ ======== ========
 Figure                            Limit        Seed 1   Seed 2
 ================================= ============ ======== ========
-Switches measured                 at least 200 222      223
+Switches measured                 at least 200 222      224
 Bubbles per switch, mean                       2.0      2.0
 Bubbles per switch, worst         40           2        2
 Starts after an aborted picture                12       10
@@ -345,7 +345,7 @@ MB starts inside pictures, worst               2        2
 Every stage-2 restart took 2 bubbles, at a switch as inside a picture. The
 starts with the source idle are those where firmware had not yet finished a
 commit when the source ran out of pictures. The
-first MB of a new picture began stage 1 at least 406 cycles before the
+first MB of a new picture began stage 1 at least 404 cycles before the
 release of the last MB of the previous one, so stage 1 never held stage 2
 back in these runs. ``switch_last_mb`` measured 2 bubbles in each of its
 switches.
@@ -376,7 +376,8 @@ scratch copy of the test showed these two writes completing 4,950 and 3,059
 cycles after their MB was taken, while most other aborts completed within 11
 cycles. The cause was found by reading the testbench. The test stays on the
 known-issues list for this reason alone. The shortest lead of the new
-picture's first MB in stage 1 was 195 and 164 cycles.
+picture's first MB in stage 1 fell from 404 cycles in the full policy to 195
+and 164.
 
 Table 5b gives the figures of ``switch_pruned`` as ``make test-one
 TEST=switch_pruned`` printed them.
