@@ -151,7 +151,7 @@ gives the units laid out.
 | tq_nbr | 22,364 | 7,890 | 4 line buffers | +131.8 | +45.0 | +434.8 | +6.0 |
 | tq_out | 12,008 | 1,401 | 0 | +597.6 | +11.3 | +654.3 | +5.9 |
 | tq_pre | 61,706 | 8,847 | 4 candidate slots | +55.7 | +27.4 | +393.0 | +5.9 |
-| tq_regs | 91,460 | 26,035 | 4 table RAM | +59.4 | +59.7 | +467.9 | +5.6 |
+| tq_regs | 96,754 | 26,517 | 4 table RAM lanes | +131.3 | +59.0 | +458.1 | +6.5 |
 
 Every net of the six units is routed with no violation from the detailed
 router. KLayout's DRC and LVS were not run.
