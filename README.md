@@ -111,7 +111,7 @@ between records with no backpressure and no input gaps.
 | Clock, ASAP7 RVT slow corner, 1.876 ns, whole design | met | missed by 90 ps in synthesis's layout estimate | `make synth` |
 | Cells and area, whole design | none | 643,618 cells (165,823 flops), 113,831 um2 with 24 one-port macros | `make synth` |
 | Layout of six units at 1.876 ns, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | met on all six; worst WC setup +55.7 ps, worst BC hold +3.8 ps | `make pnr` |
-| Routed unit netlists against RTL | equivalent | all six proved equivalent | `make eq-all` |
+| Routed unit netlists against RTL | equivalent | tq_tqr, tq_ipred, tq_nbr, tq_out and tq_pre proved equivalent; tq_regs with the four-lane table RAM not decided | `make eq-all` |
 | Synthesized netlist, `clip_i` seed 1 | pass | 8,342 checks passed, 36 MBs compared | `make gls` |
 | Synthesized netlist from X through reset | every control output known | 432 checks passed | `make gls` |
 | Formal proofs | proved | all 5 proofs unbounded, 5 cover tasks reached | `make formal` |
@@ -167,7 +167,7 @@ margin is small (1.0290 against 1.03), and other content may land above it.
 |---|---|
 | Clock missed in synthesis | The whole-design layout estimate misses 1.876 ns by 90 ps, on the stage-7 add and range check of the inverse transform in the inter path's TQR loop (`sum_p6` to `fits_p7`) and the issue path from tq_cost into its TQR loop (-54 ps). The ideal-clock worst path before repair is -317 ps, from the inverse transform's output into the inter SSD's squaring stage. Earlier runs of the same flow gave +6 ps and +3 ps. The paths are not yet fixed in the RTL. |
 | tq_pool, tq_cost and tq_inter not laid out | tq_pool's one attempt stopped at hold repair behind its clock tree, because its port delays count from the clock source while its tree is about 420 ps deep; a virtual clock that follows the tree is the likely fix. tq_cost and tq_inter were not run, although the tq_tqr that is most of each was. The whole design was not laid out. |
-| Sign-off runs not done | KLayout DRC, LVS, an equivalence check of the whole-design netlist and gate-level runs with timing were not run. The gate-level runs are zero-delay. |
+| Sign-off runs not done | KLayout DRC, LVS, an equivalence check of the whole-design netlist and gate-level runs with timing were not run. The equivalence check of the routed tq_regs netlist with the four-lane table RAM (`make eq UNIT=tq_regs`) was stopped after 25 minutes without an answer, so it counts as failed until it is run to its end. The gate-level runs are zero-delay. |
 | Aborts late in `switch_policy` | In seed 1 two abort writes wait on APB behind a shadow write and complete after the pruned-policy picture has left the engine, so the test sees them not taken. The testbench, not the engine, is at fault. |
 | Cost-ratio margin | The pruned policy is within 3% on the test clips only with the recommended thresholds, which were chosen on those clips. With the neighbor-mode exit on, no setting came within 3%. |
 | Waived deliberate test bugs | m14 (the marker count at which descriptors are held, which the specification does not fix) and m45 (a reset value that every launch overwrites before it is read, which the equivalence checker cannot prove because it compares next-state logic under reset). |
