@@ -95,6 +95,10 @@ are run outside CI.
 Table 1 gives the figures measured on the design as it stands. Each names
 the make target that measured it. Cycle figures are the steady interval
 between records with no backpressure and no input gaps.
+The whole-design synthesis, gate-level, coverage and ratio figures, and
+Table 2, were measured before the table RAM was split into four lanes and
+have not been run again since. Of the formal proofs, only the tq_regs proof
+and cover task and the tq_regs_dq proof were run again, and they passed.
 
 | Figure | Target | Measured | Target run |
 |---|---|---|---|
