@@ -96,6 +96,10 @@ are run outside CI.
 Table 1 gives the figures measured on the design as it stands. Each names
 the make target that measured it. Cycle figures are the steady interval
 between records with no backpressure and no input gaps.
+The whole-design synthesis, gate-level, coverage and ratio figures, and
+Table 2, were measured before the table RAM was split into four lanes and
+have not been run again since. Of the formal proofs, only the tq_regs proof
+and cover task and the tq_regs_dq proof were run again, and they passed.
 
 | Figure | Target | Measured | Target run |
 |---|---|---|---|
@@ -106,19 +110,19 @@ between records with no backpressure and no input gaps.
 | Cycles per MB, pruned policy, I and P pictures | 600 | 456 (I), 457 (P, four candidates) | `make perf` (`perf_pruned` seeds 1 and 2) |
 | Worst stage-2 MB, pruned policy | 600 | 474 | `make perf` (PERF_MAX) |
 | Pruned-policy total cost against full policy, 6 clips, I and P, QP 22, 30, 38 | at most 1.03 | 1.0290, with 39.7 against 139.9 RD evaluations per MB | `make ratio` |
-| Input bubbles per stream or configuration switch, full policy | at most 40, over 200 switches | worst 2, mean 2.0, over 222 and 223 switches | `make switch` |
-| Input bubbles per switch, policy toggled by commits | at most 40 | worst 17 and 61, mean 2.1 and 2.3, over 212 and 226 switches | `make test-one TEST=switch_policy` |
-| Input bubbles per switch, pruned policy after a flat last MB | at most 40 | worst 129 and 130, mean 122.5, over 63 switches each | `make test-one TEST=switch_pruned` |
+| Input bubbles per stream or configuration switch, full policy | at most 40, over 200 switches | worst 2, mean 2.0, over 222 and 224 switches | `make switch` |
+| Input bubbles per switch, policy toggled by commits | at most 40 | worst 2, mean 2.0, over 213 and 226 switches | `make test-one TEST=switch_policy` |
+| Input bubbles per switch, pruned policy after a flat last MB | at most 40 | worst 2, mean 2.0, over 63 switches each | `make test-one TEST=switch_pruned` |
 | Clock, ASAP7 RVT slow corner, 1.876 ns, whole design | met | missed by 90 ps in synthesis's layout estimate | `make synth` |
 | Cells and area, whole design | none | 643,618 cells (165,823 flops), 113,831 um2 with 24 one-port macros | `make synth` |
 | Layout of seven units at 1.876 ns, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | met on all seven; worst WC setup +21.4 ps (tq_cost), worst BC hold +3.1 ps (tq_tqr) | `make pnr` |
-| Routed unit netlists against RTL | equivalent | all seven proved equivalent (tq_nbr, tq_pre and tq_regs on earlier RTL) | `make eq-all` |
+| Routed unit netlists against RTL | equivalent | tq_tqr, tq_ipred, tq_out, tq_cost, tq_nbr and tq_pre proved equivalent (tq_nbr and tq_pre on earlier RTL); tq_regs with the four-lane table RAM not decided | `make eq-all` |
 | KLayout DRC of unit layouts, stock flow's ASAP7 deck | none set; `pnr/report.py` fails on any violation | not finished on any unit (latch-up rule, see Known issues) | `make pnr-drc` |
 | Synthesized netlist, `clip_i` seed 1 | pass | 8,342 checks passed, 36 MBs compared | `make gls` |
 | Synthesized netlist from X through reset | every control output known | 432 checks passed | `make gls` |
 | Formal proofs | proved | all 5 proofs unbounded, 5 cover tasks reached | `make formal` |
 | Line and branch coverage of `rtl/core` | 90% | 99.0% lines, 98.7% branches, 41 of 41 test-plan cover points | `make coverage` |
-| Deliberate test bugs | every row killed or proved equivalent, at most 2 waived | 36 rows: 32 killed, 2 proved equivalent (m02, m23), 2 waived (m14, m22) | `make mutants` |
+| Deliberate test bugs | every row killed or proved equivalent, at most 2 waived | 36 rows: 32 killed, 2 proved equivalent (m02, m23), 2 waived (m14, m46); the regs rows from `make mutants MUTANT_UNITS=regs` after the table RAM change, the others from the last full run | `make mutants` |
 
 Table 2 gives cells, flops and area per unit from the whole-design synthesis
 (`make synth`). Logic is optimized across module borders before it is
@@ -154,7 +158,7 @@ gives the units laid out.
 | tq_nbr | 22,364 | 7,890 | 4 line buffers | +131.8 | +45.0 | +434.8 | +6.0 |
 | tq_out | 12,008 | 1,401 | 0 | +597.6 | +11.3 | +654.3 | +5.9 |
 | tq_pre | 61,706 | 8,847 | 4 candidate slots | +55.7 | +27.4 | +393.0 | +5.9 |
-| tq_regs | 91,460 | 26,035 | 4 table RAM | +59.4 | +59.7 | +467.9 | +5.6 |
+| tq_regs | 96,754 | 26,517 | 4 table RAM lanes | +131.3 | +59.0 | +458.1 | +6.5 |
 
 Every net of these units is routed with no violation from the detailed
 router. tq_tqr was laid out again on the RTL with the stage-7 fix of its
@@ -204,12 +208,11 @@ margin is small (1.0290 against 1.03), and other content may land above it.
 |---|---|
 | Clock missed in synthesis | The whole-design layout estimate misses 1.876 ns by 90 ps, on the stage-7 add and range check of the inverse transform in the inter path's TQR loop (`sum_p6` to `fits_p7`) and the issue path from tq_cost into its TQR loop (-54 ps). The ideal-clock worst path before repair is -317 ps, from the inverse transform's output into the inter SSD's squaring stage. Earlier runs of the same flow gave +6 ps and +3 ps. The paths are not yet fixed in the RTL. |
 | tq_pool and tq_inter not laid out | tq_pool's one attempt stopped at hold repair behind its clock tree, because its port delays count from the clock source while its tree is about 420 ps deep; a virtual clock that follows the tree is the likely fix. tq_inter was not run, although the tq_tqr that is most of it was. The whole design was not laid out. |
-| Sign-off runs not done | KLayout's DRC did not finish on any unit, because the deck's latch-up rule ran for over 80 minutes on tq_ipred without finishing (`make pnr-drc`). LVS cannot run for ASAP7 with the installed tools, because neither the stock flow nor the kit has an LVS deck for KLayout, Magic or Netgen. An equivalence check of the whole-design netlist and gate-level runs with timing were not run. The gate-level runs are zero-delay. |
+| Sign-off runs not done | KLayout's DRC did not finish on any unit, because the deck's latch-up rule ran for over 80 minutes on tq_ipred without finishing (`make pnr-drc`). LVS cannot run for ASAP7 with the installed tools, because neither the stock flow nor the kit has an LVS deck for KLayout, Magic or Netgen. The equivalence check of the routed tq_regs netlist with the four-lane table RAM (`make eq UNIT=tq_regs`) was stopped after 25 minutes without an answer, so it counts as failed until it is run to its end. An equivalence check of the whole-design netlist and gate-level runs with timing were not run. The gate-level runs are zero-delay. |
 | Blind spots of the DRC deck | The deck cannot see inside the RAM macros, which are abstracts, or the unit's pins on datatype 251, and on test shapes it missed 10 nm gaps between 18 nm wires on M1, M2 and M3 while it flagged them on M4 and M5. |
-| Switch bubbles over the limit in the pruned policy | A stage-1 MB fetches about 203 table words one at a time, 212 cycles from its stage-1 start and about 256 when firmware writes table RAM during the fetch. A flat last MB whose I4 chain stops after block 0 leaves stage 2 after 131 cycles, so stage 2 waits. `switch_pruned` measured up to 130 bubbles per switch and `switch_policy` seed 2 up to 61, against 40. The same wait appears inside pictures after a flat MB (up to 104 cycles). A wider table RAM read or a fetch that skips unchanged tables is the planned fix; it is not built. |
 | Aborts late in `switch_policy` | In seed 1 two abort writes wait on APB behind a shadow write and complete after the pruned-policy picture has left the engine, so the test sees them not taken. The testbench, not the engine, is at fault. |
 | Cost-ratio margin | The pruned policy is within 3% on the test clips only with the recommended thresholds, which were chosen on those clips. With the neighbor-mode exit on, no setting came within 3%. |
-| Waived deliberate test bugs | m14 (the marker count at which descriptors are held, which the specification does not fix) and m22 (a reset value that every launch overwrites before it is read, which the equivalence checker cannot prove because it compares next-state logic under reset). |
+| Waived deliberate test bugs | m14 (the marker count at which descriptors are held, which the specification does not fix) and m46 (a reset value that every launch overwrites before it is read, which the equivalence checker cannot prove because it compares next-state logic under reset). |
 | Framing errors in I pictures | A group with wrong framing bound to an MB of an I picture gives the record flag IGNORED instead of NOCAND and does not set CAND_FRAMING (`cand_framing_i`). |
 | Stray descriptor of an open picture | A malformed descriptor that names a picture which has entered completely but is still open sets SRC_MALFORMED, but the picture is not aborted and no marker is sent (`malformed_open`). |
 | Generation of a cut picture's markers | When a (0,0) descriptor of the same stream cuts a picture short and takes a pending commit, the markers of the cut picture carry the new generation instead of the one before that start (`malformed_restart`). |
