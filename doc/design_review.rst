@@ -206,3 +206,37 @@ Table 4. Code review.
      - Replaced by short scripts on Verilator's own coverage tool and the normal test runner
      - ``make coverage``, ``make mutants``
 
+
+The four-lane table RAM and the quad-wide working-set fetch (microarchitecture
+chapter, Section 2.3) changed the architecture after the first release, so
+the plan was reviewed again in the same way before its RTL was written. Table
+5 lists the findings. The review also recomputed the quad counts, the fetch
+time with and without APB traffic and the lane and row of every table word,
+and found them right.
+
+Table 5. Review of the four-lane table RAM.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 26
+     - With stage 2 idle (first picture, or after an abort), MB (1,0) starts stage 1 about 51 cycles after MB (0,0), while the first fetch still runs, and the plan gave no queue, so one of the two slots would never be marked done
+     - high
+     - The fetch holds one pending start and runs fetches in start order, each setting only its own slot's done flag
+     - unit ``tb_regs``, ``clip_i`` and every top-level test's first picture, ``tq_regs_chk``
+   * - 27
+     - An abort drops the MB whose working set is being fetched, and the next picture's first MB starts in the same slot before that fetch ends, so the old fetch would mark the slot done with the wrong bank and tables
+     - high
+     - A start for the slot being fetched cancels that fetch, drops its reads in flight and sets no done flag
+     - unit ``tb_regs``; no top-level test restarts a running fetch (Known issues of the README)
+   * - 28
+     - A switch whose previous picture was aborted is counted, although the abort shortens stage 2 and the discarded rest of that picture holds the source input, and the release of an MB dropped in stage 2 was not defined
+     - medium
+     - Such switches are not measured, and an MB dropped in stage 2 pulses ``cost_s2_release`` as it leaves (microarchitecture chapter, Section 4.10)
+     - ``switch``, ``switch_policy``
