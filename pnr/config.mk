@@ -44,6 +44,12 @@ ifeq ($(DESIGN_NAME),tq_out)
 export CORE_UTILIZATION   = 30
 endif
 
+# The inter unit's 9,407 pins need a die perimeter of about 903 um, which it
+# does not reach at the default utilization (798 um)
+ifeq ($(DESIGN_NAME),tq_inter)
+export CORE_UTILIZATION   = 32
+endif
+
 # -----------------------------------------------------------------------------
 # Timing repair
 # -----------------------------------------------------------------------------
