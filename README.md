@@ -110,8 +110,8 @@ between records with no backpressure and no input gaps.
 | Input bubbles per switch, pruned policy after a flat last MB | at most 40 | worst 129 and 130, mean 122.5, over 63 switches each | `make test-one TEST=switch_pruned` |
 | Clock, ASAP7 RVT slow corner, 1.876 ns, whole design | met | missed by 90 ps in synthesis's layout estimate | `make synth` |
 | Cells and area, whole design | none | 643,618 cells (165,823 flops), 113,831 um2 with 24 one-port macros | `make synth` |
-| Layout of six units at 1.876 ns, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | met on all six; worst WC setup +55.7 ps, worst BC hold +3.8 ps | `make pnr` |
-| Routed unit netlists against RTL | equivalent | all six proved equivalent | `make eq-all` |
+| Layout of eight units at 1.876 ns, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | met on all eight; worst WC setup +31.4 ps (tq_pool), worst BC hold +5.0 ps (tq_inter) | `make pnr`, run unit by unit |
+| Routed unit netlists against RTL | equivalent | all eight proved equivalent | `make eq`, run unit by unit |
 | Synthesized netlist, `clip_i` seed 1 | pass | 8,342 checks passed, 36 MBs compared | `make gls` |
 | Synthesized netlist from X through reset | every control output known | 432 checks passed | `make gls` |
 | Formal proofs | proved | all 5 proofs unbounded, 5 cover tasks reached | `make formal` |
@@ -141,20 +141,32 @@ from one configuration (`pnr/config.mk`) and one constraint file
 (`pnr/tq_unit.sdc`). Each unit is synthesized alone at its full size and
 taken through the stock flow for ASAP7 at 1.876 ns with 40 ps of clock
 uncertainty. Every port has input and output delays of 30% (maximum) and 5%
-(minimum) of the period, because a unit port faces another unit. Table 3
-gives the units laid out.
+(minimum) of the period, because a unit port faces another unit. The delays
+count from the arrival of the clock at one register of the unit, in each
+corner, because the registers of the neighbouring unit sit behind a tree of
+about the same depth. Table 3 gives the units laid out.
 
 | Unit | Cells after layout | Area (um2) | Macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) |
 |---|---|---|---|---|---|---|---|
-| tq_tqr | 139,804 | 16,952 | 0 | +136.8 | +44.4 | +740.9 | +3.8 |
-| tq_ipred | 19,745 | 2,478 | 0 | +286.4 | +17.7 | +808.0 | +5.4 |
-| tq_nbr | 22,364 | 7,890 | 4 line buffers | +131.8 | +45.0 | +434.8 | +6.0 |
-| tq_out | 12,008 | 1,401 | 0 | +597.6 | +11.3 | +654.3 | +5.9 |
-| tq_pre | 61,706 | 8,847 | 4 candidate slots | +55.7 | +27.4 | +393.0 | +5.9 |
-| tq_regs | 91,460 | 26,035 | 4 table RAM | +59.4 | +59.7 | +467.9 | +5.6 |
+| tq_tqr | 130,984 | 16,221 | 0 | +251.3 | +26.5 | +775.6 | +5.3 |
+| tq_ipred | 19,165 | 2,420 | 0 | +143.0 | +41.8 | +723.3 | +6.5 |
+| tq_nbr | 19,018 | 7,592 | 4 line buffers | +195.4 | +51.9 | +450.5 | +6.3 |
+| tq_out | 10,767 | 1,278 | 0 | +581.0 | +48.5 | +646.7 | +6.2 |
+| tq_pre | 48,907 | 7,750 | 4 candidate slots | +139.2 | +23.5 | +418.0 | +6.9 |
+| tq_regs | 88,226 | 25,723 | 4 table RAM | +211.5 | +58.3 | +461.4 | +6.7 |
+| tq_pool | 343,399 | 46,910 | 0 | +31.4 | +35.1 | +345.4 | +6.5 |
+| tq_inter | 165,346 | 19,969 | 0 | +97.3 | +46.8 | +452.8 | +5.0 |
 
-Every net of the six units is routed with no violation from the detailed
+Every net of the eight units is routed with no violation from the detailed
 router. KLayout's DRC and LVS were not run.
+
+tq_pool was synthesized to 222,260 cells and grew by about 77,000 hold
+buffers, close to one per flop. Clock tree synthesis gave it a latency of
+418 to 426 ps at WC. The 40 ps clock uncertainty also applies to hold, and
+most pool flops hold their value through a short loop from their output back
+to their input, so nearly every flop needed a buffer. Its worst setup paths
+run from port to port, from the read address of the output formatter to the
+read data.
 
 The recommended thresholds of the pruned policy (algorithm chapter, Table 6)
 were chosen by a sweep of the model over the same clips that `make ratio`
@@ -166,7 +178,8 @@ margin is small (1.0290 against 1.03), and other content may land above it.
 | Issue | Reason |
 |---|---|
 | Clock missed in synthesis | The whole-design layout estimate misses 1.876 ns by 90 ps, on the stage-7 add and range check of the inverse transform in the inter path's TQR loop (`sum_p6` to `fits_p7`) and the issue path from tq_cost into its TQR loop (-54 ps). The ideal-clock worst path before repair is -317 ps, from the inverse transform's output into the inter SSD's squaring stage. Earlier runs of the same flow gave +6 ps and +3 ps. The paths are not yet fixed in the RTL. |
-| tq_pool, tq_cost and tq_inter not laid out | tq_pool's one attempt stopped at hold repair behind its clock tree, because its port delays count from the clock source while its tree is about 420 ps deep; a virtual clock that follows the tree is the likely fix. tq_cost and tq_inter were not run, although the tq_tqr that is most of each was. The whole design was not laid out. |
+| tq_cost not laid out | tq_cost was not run, although the tq_tqr that is most of it was. The whole design was not laid out. |
+| Port reference register | The port delays count from the first register that the timer lists. The units have no clock gate, so every register sits at a leaf of one balanced tree (7.8 ps of skew in tq_pool), but a register behind a gate would make every port of its unit late by the gate's delay. |
 | Sign-off runs not done | KLayout DRC, LVS, an equivalence check of the whole-design netlist and gate-level runs with timing were not run. The gate-level runs are zero-delay. |
 | Switch bubbles over the limit in the pruned policy | A stage-1 MB fetches about 203 table words one at a time, 212 cycles from its stage-1 start and about 256 when firmware writes table RAM during the fetch. A flat last MB whose I4 chain stops after block 0 leaves stage 2 after 131 cycles, so stage 2 waits. `switch_pruned` measured up to 130 bubbles per switch and `switch_policy` seed 2 up to 61, against 40. The same wait appears inside pictures after a flat MB (up to 104 cycles). A wider table RAM read or a fetch that skips unchanged tables is the planned fix; it is not built. |
 | Aborts late in `switch_policy` | In seed 1 two abort writes wait on APB behind a shadow write and complete after the pruned-policy picture has left the engine, so the test sees them not taken. The testbench, not the engine, is at fault. |
