@@ -3,8 +3,9 @@
 # =============================================================================
 
 # The flow's own hold repair stops at 20% new buffers. With a 40 ps clock
-# uncertainty on hold, a small unit with many short paths between flops needs
-# more, so hold is repaired again here with a higher cap before routing.
+# uncertainty on hold, a unit with many short paths between flops needs more
+# (the pool needs about one buffer per flop), so hold is repaired again here
+# with a higher cap before routing.
 estimate_parasitics -placement
 repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 50 -verbose
 detailed_placement
