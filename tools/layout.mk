@@ -3,7 +3,7 @@
 # =============================================================================
 
 PNR_BUILD  ?= $(BUILD)/pnr
-PNR_UNITS  ?= tq_tqr tq_cost tq_ipred tq_nbr tq_out tq_pre tq_regs
+PNR_UNITS  ?= tq_tqr tq_cost tq_inter tq_pool tq_ipred tq_nbr tq_out tq_pre tq_regs
 UNIT       ?= tq_tqr
 PNR_CORES  ?= 3
 PNR_EXE    ?= $(shell command -v laypnr)
