@@ -683,3 +683,12 @@ Every path holds at most one 32-bit add or one 16x16 multiply. The quantizer
 multiply, the squared errors and the lambda-rate product each have a stage
 of their own. Arrays over 4,096 bits sit in ``tq_ram_sp``, which maps them to
 macros in synthesis.
+
+Two places keep a carry chain apart from the logic around it. The range
+check of the dequantized coefficient (TQR stage 7) is made on the carry-save
+pair in parallel with the add. For each qdiv it tests the bits from 19 - qdiv
+up for all zeros and for all ones, and the sum bit at the bottom of that range
+selects one of the two. tq_cost reads the source block from the buffer in
+issue stage 1, through a block number flop of its own, and registers it for
+the TQR and SATD inputs. The buffer's stage-2 slot changes only between MBs,
+so the early read sees the same MB.

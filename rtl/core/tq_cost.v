@@ -252,6 +252,7 @@ module tq_cost (
   reg        issue_last_p1;
   reg  [3:0] issue_mode_p1;
   reg  [3:0] issue_raster_p1;
+  reg  [3:0] src_blk_p1;
 
   reg        issue_valid_p2;
   reg        issue_satd_p2;
@@ -266,7 +267,7 @@ module tq_cost (
   assign cost_ipl_i16   = issue_i16_p1;
   assign cost_ipl_mode  = issue_mode_p1;
   assign cost_ipl_blk   = raster_blk(issue_raster_p1);
-  assign cost_src_blk   = issue_raster_p2;
+  assign cost_src_blk   = src_blk_p1;
 
   reg [TQ_ITAG_W-1:0] issue_tag_p2;
 
@@ -287,7 +288,14 @@ module tq_cost (
     end
   end
 
+  // The source block is read a cycle ahead and registered, to keep the
+  // buffer's read mux out of the TQR and SATD input stages. The stage-2
+  // slot of the buffer changes only between MBs, so the early read sees the
+  // same MB.
+  reg [TQ_BLK_W-1:0] src_p2;
+
   always @(posedge clk) begin
+    src_p2          <= pre_src_l;
     issue_satd_p2   <= issue_satd_p1;
     issue_i16_p2    <= issue_i16_p1;
     issue_pass2_p2  <= issue_pass2_p1;
@@ -324,7 +332,7 @@ module tq_cost (
       .in_slot  (issue_slot_p2),
       .in_blk   (issue_raster_p2),
       .in_pred  (ipred_l_pred),
-      .in_src   (pre_src_l),
+      .in_src   (src_p2),
       .in_mf    (ws_mf[255:0]),
       .in_ls    (ws_ls[255:0]),
       .in_qp    (ws_qp_y),
@@ -478,7 +486,7 @@ module tq_cost (
       .satd_in_mode_last(issue_raster_p2 == 4'd15),
       .satd_in_last     (issue_last_p2),
       .satd_in_pred     (ipred_l_pred),
-      .satd_in_src      (pre_src_l),
+      .satd_in_src      (src_p2),
       .satd_done        (satd_done),
       .satd_mode        (satd_mode),
       .satd_value       (satd_value)
@@ -753,6 +761,12 @@ module tq_cost (
       issue_mode_p1   <= i4_iss_mode;
       issue_raster_p1 <= i4_iss_raster;
     end
+  end
+
+  // The source buffer's read mux gets a copy of the block number of its own,
+  // which keeps that load off the predictor request.
+  always @(posedge clk) begin
+    src_blk_p1 <= satd_issue ? satd_blk : i16_issue ? i16_iss_blk : i4_iss_raster;
   end
 
   // ===========================================================================
