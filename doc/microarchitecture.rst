@@ -403,7 +403,7 @@ lev              out   256     16 x 16 bits signed, raster; position 0 is 0
 rec_valid        out   1       single pass and pass 2, TQR_REC_LAT after input
 rec_tag          out   16
 rec              out   128
-rec_src          out   128     the block's source, aligned
+rec_diff         out   144     rec - src per pixel, 9 bits signed, raster
 dc_valid         out   1       pulse: a DC path finished
 dc_slot          out   1
 dc_comp          out   1       0 luma or Cb, 1 Cr
@@ -425,7 +425,8 @@ winner is 16 cycles.
 4.4 Cost units
 --------------
 
-``tq_cost_ssd`` sums the squared errors of one block in two stages.
+``tq_cost_ssd`` sums the squared errors of one block in two stages, from
+the differences that tq_tqr registers beside the reconstruction.
 ``tq_cost_rate`` finds ``tc``, ``last`` and the context-free part of the rate
 (last-position bits plus level bits) of one block, and adds the token bits
 when the context class is given with the block. ``tq_cost_token`` is the
@@ -684,11 +685,14 @@ multiply, the squared errors and the lambda-rate product each have a stage
 of their own. Arrays over 4,096 bits sit in ``tq_ram_sp``, which maps them to
 macros in synthesis.
 
-Two places keep a carry chain apart from the logic around it. The range
+Three places keep a carry chain apart from the logic around it. The range
 check of the dequantized coefficient (TQR stage 7) is made on the carry-save
 pair in parallel with the add. For each qdiv it tests the bits from 19 - qdiv
 up for all zeros and for all ones, and the sum bit at the bottom of that range
-selects one of the two. tq_cost reads the source block from the buffer in
+selects one of the two. TQR stage 10 forms rec - src beside the
+reconstruction, as (h + 64 (pred - src) + 32) >> 6 from a stage-9 pred - src,
+and the clip selects -src or 255 - src in its place, so the SSD squares a
+registered difference. tq_cost reads the source block from the buffer in
 issue stage 1, through a block number flop of its own, and registers it for
 the TQR and SATD inputs. The buffer's stage-2 slot changes only between MBs,
 so the early read sees the same MB.

@@ -315,7 +315,7 @@ module tq_cost (
   wire                 rec_valid;
   wire [TQ_ITAG_W-1:0] rec_tag;
   wire [        127:0] rec;
-  wire [        127:0] rec_src;
+  wire [        143:0] rec_diff;
   wire                 dc_valid;
   wire                 dc_slot;
   wire                 dc_comp;
@@ -344,7 +344,7 @@ module tq_cost (
       .rec_valid(rec_valid),
       .rec_tag  (rec_tag),
       .rec      (rec),
-      .rec_src  (rec_src),
+      .rec_diff (rec_diff),
       .dc_valid (dc_valid),
       .dc_slot  (dc_slot),
       .dc_comp  (dc_comp),
@@ -416,8 +416,7 @@ module tq_cost (
       .rst_n    (rst_n),
       .in_valid (rec_valid),
       .in_tag   (rec_tag),
-      .in_rec   (rec),
-      .in_src   (rec_src),
+      .in_diff  (rec_diff),
       .ssd_valid(ssd_valid),
       .ssd_tag  (ssd_tag),
       .ssd_sum  (ssd_sum)

@@ -9,8 +9,7 @@ module tq_cost_ssd #(
     rst_n,
     in_valid,
     in_tag,
-    in_rec,
-    in_src,
+    in_diff,
     ssd_valid,
     ssd_tag,
     ssd_sum
@@ -27,8 +26,7 @@ module tq_cost_ssd #(
   input wire rst_n;
   input wire in_valid;
   input wire [TAG_W-1:0] in_tag;
-  input wire [TQ_BLK_W-1:0] in_rec;
-  input wire [TQ_BLK_W-1:0] in_src;
+  input wire [PIXELS*DIFF_W-1:0] in_diff;
   output reg ssd_valid;
   output reg [TAG_W-1:0] ssd_tag;
   output reg [SUM_BITS-1:0] ssd_sum;
@@ -59,11 +57,7 @@ module tq_cost_ssd #(
 
   generate
     for (i = 0; i < PIXELS; i = i + 1) begin : g_square
-      wire signed [DIFF_W-1:0] diff = $signed(
-          {1'b0, in_rec[TQ_PIX_BITS*i+:TQ_PIX_BITS]}
-      ) - $signed(
-          {1'b0, in_src[TQ_PIX_BITS*i+:TQ_PIX_BITS]}
-      );
+      wire signed [DIFF_W-1:0] diff = $signed(in_diff[DIFF_W*i+:DIFF_W]);
       // the square of a 9-bit difference fits 16 bits
       /* verilator lint_off UNUSEDSIGNAL */
       wire signed [2*DIFF_W-1:0] square = diff * diff;

@@ -106,6 +106,7 @@ module tq_inter (
   localparam integer TAG_W = 16;
   localparam integer LIST_W = 3;
   localparam integer SRC_BLK_W = 5;
+  localparam integer DIFF_BLK_W = 16 * (TQ_PIX_BITS + 1);  // rec - src, 9 bits a pixel
   localparam integer BEAT_W = 5;
   localparam integer LUMA_BLKS = 16;
   localparam integer CHROMA_BLKS = 8;
@@ -441,7 +442,7 @@ module tq_inter (
   wire                   rec_valid;
   wire [      TAG_W-1:0] rec_tag;
   wire [   TQ_BLK_W-1:0] rec;
-  wire [   TQ_BLK_W-1:0] rec_src;
+  wire [  DIFF_BLK_W-1:0] rec_diff;
   wire [      TAG_W-1:0] dc_tag;
   wire [TQ_BLKLEV_W-1:0] dc_lev;
 
@@ -467,7 +468,7 @@ module tq_inter (
       .rec_valid(rec_valid),
       .rec_tag  (rec_tag),
       .rec      (rec),
-      .rec_src  (rec_src),
+      .rec_diff (rec_diff),
       .dc_valid (dc_valid),
       .dc_slot  (dc_slot),
       .dc_comp  (dc_comp),
@@ -566,8 +567,7 @@ module tq_inter (
       .rst_n    (rst_n),
       .in_valid (rec_valid),
       .in_tag   (rec_tag),
-      .in_rec   (rec),
-      .in_src   (rec_src),
+      .in_diff  (rec_diff),
       .ssd_valid(ssd_valid),
       .ssd_tag  (ssd_tag),
       .ssd_sum  (ssd)

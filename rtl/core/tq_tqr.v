@@ -24,7 +24,7 @@ module tq_tqr (
     rec_valid,
     rec_tag,
     rec,
-    rec_src,
+    rec_diff,
     dc_valid,
     dc_slot,
     dc_comp,
@@ -56,6 +56,7 @@ module tq_tqr (
   localparam integer TAG_W = 16;
   localparam integer QDIV_W = 4;
   localparam integer DC_W = 13;
+  localparam integer DIFF_W = TQ_PIX_BITS + 1;
 
   // block input
   input wire clk;
@@ -83,7 +84,7 @@ module tq_tqr (
   output wire rec_valid;
   output wire [TAG_W-1:0] rec_tag;
   output wire [TQ_BLK_W-1:0] rec;
-  output wire [TQ_BLK_W-1:0] rec_src;
+  output wire [16*DIFF_W-1:0] rec_diff;
 
   // DC path
   output wire dc_valid;
@@ -305,7 +306,7 @@ module tq_tqr (
       .inject_p6(pass2_p6 && two_pass_p6),
       .dc_p6    (dc_p6),
       .rec_p10  (rec),
-      .src_p10  (rec_src)
+      .diff_p10 (rec_diff)
   );
 
   // ---------------------------------------------------------------------------

@@ -12,7 +12,7 @@ module tq_tqr_inv (
     inject_p6,
     dc_p6,
     rec_p10,
-    src_p10
+    diff_p10
 );
 
   `include "tq_defs.vh"
@@ -26,6 +26,7 @@ module tq_tqr_inv (
   localparam integer ROW_W = 18;
   localparam integer COL_W = 20;
   localparam integer SUM_W = COL_W + 1;
+  localparam integer DIFF_W = TQ_PIX_BITS + 1;  // rec - src, signed
   localparam [COEF_W-1:0] COEF_MAX = 16'h7FFF;
   localparam [COEF_W-1:0] COEF_MIN = 16'h8000;
   localparam [5:0] RES_ROUND = 6'd32;
@@ -40,7 +41,7 @@ module tq_tqr_inv (
   input wire inject_p6;
   input wire [TQ_LEV_BITS-1:0] dc_p6;
   output wire [TQ_BLK_W-1:0] rec_p10;
-  output wire [TQ_BLK_W-1:0] src_p10;
+  output wire [N*DIFF_W-1:0] diff_p10;
 
   genvar i;
   genvar j;
@@ -52,7 +53,6 @@ module tq_tqr_inv (
   reg [TQ_BLK_W-1:0] src_p7;
   reg [TQ_BLK_W-1:0] src_p8;
   reg [TQ_BLK_W-1:0] src_p9;
-  reg [TQ_BLK_W-1:0] src_p10_q;
   reg [TQ_BLK_W-1:0] pred_p6;
   reg [TQ_BLK_W-1:0] pred_p7;
   reg [TQ_BLK_W-1:0] pred_p8;
@@ -63,7 +63,6 @@ module tq_tqr_inv (
     src_p7    <= src_p6;
     src_p8    <= src_p7;
     src_p9    <= src_p8;
-    src_p10_q <= src_p9;
     pred_p6   <= pred_p5;
     pred_p7   <= pred_p6;
     pred_p8   <= pred_p7;
@@ -279,11 +278,31 @@ module tq_tqr_inv (
     col_p9 <= col;
   end
 
+  // prediction less source, and the difference of a pixel clipped to 0
+  reg [N*DIFF_W-1:0] offset_p9;
+  reg [N*DIFF_W-1:0] zero_diff_p9;
+
+  generate
+    for (i = 0; i < N; i = i + 1) begin : g_offset
+      wire [DIFF_W-1:0] pred_pixel = {1'b0, pred_p8[i*TQ_PIX_BITS+:TQ_PIX_BITS]};
+      wire [DIFF_W-1:0] src_pixel = {1'b0, src_p8[i*TQ_PIX_BITS+:TQ_PIX_BITS]};
+
+      always @(posedge clk) begin
+        offset_p9[i*DIFF_W+:DIFF_W]     <= pred_pixel - src_pixel;
+        zero_diff_p9[i*DIFF_W+:DIFF_W] <= {DIFF_W{1'b0}} - src_pixel;
+      end
+    end
+  endgenerate
+
   // ---------------------------------------------------------------------------
   // Stage 10: residual rounding, prediction and clip
   // ---------------------------------------------------------------------------
   // (h + 32) >> 6 + pred is formed as (h + 64 pred + 32) >> 6 in one adder.
+  // The difference to the source is formed beside it the same way, from
+  // pred - src, and takes the clip's choice at the end. The SSD then starts
+  // from a register.
   reg [TQ_BLK_W-1:0] rec_p10_q;
+  reg [N*DIFF_W-1:0] diff_p10_q;
 
   generate
     for (i = 0; i < N; i = i + 1) begin : g_rec
@@ -296,15 +315,28 @@ module tq_tqr_inv (
       /* verilator lint_on UNUSEDSIGNAL */
       wire signed [SUM_W-7:0] pixel = $signed(total[SUM_W-1:6]);
 
+      wire signed [SUM_W-1:0] offset = $signed(
+          {{(SUM_W - 6 - DIFF_W) {offset_p9[i*DIFF_W+DIFF_W-1]}}, offset_p9[i*DIFF_W+:DIFF_W], RES_ROUND}
+      );
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [SUM_W-1:0] diff_total = $signed({h[COL_W-1], h}) + offset;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire under = pixel[SUM_W-7];
+      wire over = (pixel > PIX_MAX);
+      wire [TQ_PIX_BITS-1:0] src_pixel = src_p9[i*TQ_PIX_BITS+:TQ_PIX_BITS];
+
       always @(posedge clk) begin
-        rec_p10_q[i*TQ_PIX_BITS+:TQ_PIX_BITS] <= pixel[SUM_W-7] ? {TQ_PIX_BITS{1'b0}} :
-                                                 (pixel > PIX_MAX) ? {TQ_PIX_BITS{1'b1}} :
+        rec_p10_q[i*TQ_PIX_BITS+:TQ_PIX_BITS] <= under ? {TQ_PIX_BITS{1'b0}} :
+                                                 over ? {TQ_PIX_BITS{1'b1}} :
                                                  pixel[TQ_PIX_BITS-1:0];
+        diff_p10_q[i*DIFF_W+:DIFF_W]          <= under ? zero_diff_p9[i*DIFF_W+:DIFF_W] :
+                                                 over ? {1'b0, ~src_pixel} :
+                                                 diff_total[6+DIFF_W-1:6];
       end
     end
   endgenerate
 
   assign rec_p10 = rec_p10_q;
-  assign src_p10 = src_p10_q;
+  assign diff_p10 = diff_p10_q;
 
 endmodule

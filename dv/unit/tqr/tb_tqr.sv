@@ -34,7 +34,7 @@ module tb_tqr;
   wire          rec_valid;
   wire  [ 15:0] rec_tag;
   wire  [127:0] rec;
-  wire  [127:0] rec_src;
+  wire  [143:0] rec_diff;
   wire          dc_valid;
   wire          dc_slot;
   wire          dc_comp;
@@ -63,7 +63,7 @@ module tb_tqr;
       .rec_valid(rec_valid),
       .rec_tag  (rec_tag),
       .rec      (rec),
-      .rec_src  (rec_src),
+      .rec_diff (rec_diff),
       .dc_valid (dc_valid),
       .dc_slot  (dc_slot),
       .dc_comp  (dc_comp),
@@ -82,7 +82,7 @@ module tb_tqr;
     bit         pass2;
     bit [255:0] lev;
     bit [127:0] rec;
-    bit [127:0] src;
+    bit [143:0] diff;
   } out_item_t;
 
   typedef struct {
@@ -325,7 +325,7 @@ module tb_tqr;
     item.pass2 = pass2;
     item.lev = pack_levels(lev_model);
     item.rec = pack_pixels(rec_model);
-    item.src = pack_pixels(src);
+    for (int i = 0; i < 16; i++) item.diff[9*i+:9] = 9'(rec_model[i] - src[i]);
     item.due = cycle + LEV_LAT;
     lev_queue.push_back(item);
     if (dcmode == 0 || pass2) begin
@@ -412,7 +412,7 @@ module tb_tqr;
                                               cycle - item.due + REC_LAT));
         check_bits($sformatf("rec_tag of tag %0d", item.tag), rec_tag, item.tag);
         check_bits($sformatf("rec of tag %0d", item.tag), rec, item.rec);
-        check_bits($sformatf("rec_src of tag %0d", item.tag), rec_src, item.src);
+        check_bits($sformatf("rec_diff of tag %0d", item.tag), rec_diff, item.diff);
       end
     end else if (rec_queue.size() != 0 && rec_queue[0].due <= cycle) begin
       fail($sformatf("rec of tag %0d missing", rec_queue[0].tag));
