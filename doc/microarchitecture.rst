@@ -693,6 +693,5 @@ selects one of the two. TQR stage 10 forms rec - src beside the
 reconstruction, as (h + 64 (pred - src) + 32) >> 6 from a stage-9 pred - src,
 and the clip selects -src or 255 - src in its place, so the SSD squares a
 registered difference. tq_cost reads the source block from the buffer in
-issue stage 1, through a block number flop of its own, and registers it for
-the TQR and SATD inputs. The buffer's stage-2 slot changes only between MBs,
-so the early read sees the same MB.
+issue stage 1 and registers it for the TQR and SATD inputs. The buffer's
+stage-2 slot changes only between MBs, so the early read sees the same MB.

@@ -252,7 +252,6 @@ module tq_cost (
   reg        issue_last_p1;
   reg  [3:0] issue_mode_p1;
   reg  [3:0] issue_raster_p1;
-  reg  [3:0] src_blk_p1;
 
   reg        issue_valid_p2;
   reg        issue_satd_p2;
@@ -267,7 +266,7 @@ module tq_cost (
   assign cost_ipl_i16   = issue_i16_p1;
   assign cost_ipl_mode  = issue_mode_p1;
   assign cost_ipl_blk   = raster_blk(issue_raster_p1);
-  assign cost_src_blk   = src_blk_p1;
+  assign cost_src_blk   = issue_raster_p1;
 
   reg [TQ_ITAG_W-1:0] issue_tag_p2;
 
@@ -760,12 +759,6 @@ module tq_cost (
       issue_mode_p1   <= i4_iss_mode;
       issue_raster_p1 <= i4_iss_raster;
     end
-  end
-
-  // The source buffer's read mux gets a copy of the block number of its own,
-  // which keeps that load off the predictor request.
-  always @(posedge clk) begin
-    src_blk_p1 <= satd_issue ? satd_blk : i16_issue ? i16_iss_blk : i4_iss_raster;
   end
 
   // ===========================================================================
