@@ -108,8 +108,8 @@ between records with no backpressure and no input gaps.
 | Input bubbles per stream or configuration switch, full policy | at most 40, over 200 switches | worst 2, mean 2.0, over 222 and 223 switches | `make switch` |
 | Input bubbles per switch, policy toggled by commits | at most 40 | worst 17 and 61, mean 2.1 and 2.3, over 212 and 226 switches | `make test-one TEST=switch_policy` |
 | Input bubbles per switch, pruned policy after a flat last MB | at most 40 | worst 129 and 130, mean 122.5, over 63 switches each | `make test-one TEST=switch_pruned` |
-| Clock, ASAP7 RVT slow corner, 1.876 ns, whole design | met | missed by 90 ps in synthesis's layout estimate | `make synth` |
-| Cells and area, whole design | none | 643,618 cells (165,823 flops), 113,831 um2 with 24 one-port macros | `make synth` |
+| Clock, ASAP7 RVT slow corner, 1.876 ns, whole design | met | missed by 79 ps in synthesis's layout estimate | `make synth` |
+| Cells and area, whole design | none | 646,301 cells (166,544 flops), 114,273 um2 with 24 one-port macros | `make synth` |
 | Layout of six units at 1.876 ns, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | met on all six; worst WC setup +55.7 ps, worst BC hold +3.8 ps | `make pnr` |
 | Routed unit netlists against RTL | equivalent | all six proved equivalent | `make eq-all` |
 | Synthesized netlist, `clip_i` seed 1 | pass | 8,342 checks passed, 36 MBs compared | `make gls` |
@@ -165,7 +165,7 @@ margin is small (1.0290 against 1.03), and other content may land above it.
 
 | Issue | Reason |
 |---|---|
-| Clock missed in synthesis | The whole-design layout estimate misses 1.876 ns by 90 ps, on the stage-7 add and range check of the inverse transform in the inter path's TQR loop (`sum_p6` to `fits_p7`) and the issue path from tq_cost into its TQR loop (-54 ps). The ideal-clock worst path before repair is -317 ps, from the inverse transform's output into the inter SSD's squaring stage. Earlier runs of the same flow gave +6 ps and +3 ps. The paths are not yet fixed in the RTL. |
+| Clock missed in synthesis | The whole-design layout estimate misses 1.876 ns by 79 ps. Its latest path runs from the chroma cost of tq_inter (`inter_c_cost`) through the saturating 32-bit sum of the MB decision into `mb_cost_i16` of tq_cost_mb. Before the range check of the inverse transform's stage 7 moved onto the carry-save pair and the SSD took registered differences, the same run missed by 256 ps on that range check (`sum_p6` to `fits_p7`). Synthesis gives the same netlist for the same text, but a small change of the text draws the gates anew, so a change away from the latest path can move the estimate by about 100 ps either way (registering `inter_c_cost` in tq_cost gave -178 ps with the lambda-rate product of tq_inter_fin as the latest path, and was not kept). The ideal-clock worst path before repair is -408 ps, in the neighbor unit's write-back state. |
 | tq_pool, tq_cost and tq_inter not laid out | tq_pool's one attempt stopped at hold repair behind its clock tree, because its port delays count from the clock source while its tree is about 420 ps deep; a virtual clock that follows the tree is the likely fix. tq_cost and tq_inter were not run, although the tq_tqr that is most of each was. The whole design was not laid out. |
 | Sign-off runs not done | KLayout DRC, LVS, an equivalence check of the whole-design netlist and gate-level runs with timing were not run. The gate-level runs are zero-delay. |
 | Switch bubbles over the limit in the pruned policy | A stage-1 MB fetches about 203 table words one at a time, 212 cycles from its stage-1 start and about 256 when firmware writes table RAM during the fetch. A flat last MB whose I4 chain stops after block 0 leaves stage 2 after 131 cycles, so stage 2 waits. `switch_pruned` measured up to 130 bubbles per switch and `switch_policy` seed 2 up to 61, against 40. The same wait appears inside pictures after a flat MB (up to 104 cycles). A wider table RAM read or a fetch that skips unchanged tables is the planned fix; it is not built. |
@@ -173,4 +173,6 @@ margin is small (1.0290 against 1.03), and other content may land above it.
 | Cost-ratio margin | The pruned policy is within 3% on the test clips only with the recommended thresholds, which were chosen on those clips. With the neighbor-mode exit on, no setting came within 3%. |
 | Waived deliberate test bugs | m14 (the marker count at which descriptors are held, which the specification does not fix) and m22 (a reset value that every launch overwrites before it is read, which the equivalence checker cannot prove because it compares next-state logic under reset). |
 | A misplaced MB sets CAND_MISSING | A malformed MB of another stream that is dropped can also set CAND_MISSING; the specification leaves this open. |
+| Layout figures older than the TQR loop | The `make pnr`, `make eq-all` and `make gls` figures of Table 1 and Table 3 were measured before the stage-7 range check and the stage-10 differences of the TQR loop changed, and were not run again since. |
+| Flop copies merged in synthesis | Synthesis merges a flop that always equals another, so the stage-2 slot copies of tq_pre (`s2_slot_*_q`) reach the netlist as one flop, `s2_slot_ws_q`, and do not split the select fan-out as intended. Keeping them would need a synthesis setting that also keeps constant registers, which was not tried. |
 | Area | The pool holds about 77,000 flops and the working set about 14,000, as the microarchitecture specifies. |
