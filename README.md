@@ -174,6 +174,6 @@ margin is small (1.0290 against 1.03), and other content may land above it.
 | Waived deliberate test bugs | m14 (the marker count at which descriptors are held, which the specification does not fix) and m22 (a reset value that every launch overwrites before it is read, which the equivalence checker cannot prove because it compares next-state logic under reset). |
 | A misplaced MB sets CAND_MISSING | A malformed MB of another stream that is dropped can also set CAND_MISSING; the specification leaves this open. |
 | Layout figures older than the TQR loop | The `make pnr`, `make eq-all` and `make gls` figures of Table 1 and Table 3 were measured before the stage-7 range check and the stage-10 differences of the TQR loop changed, and were not run again since. |
-| Mutant table changed since the last full run | The stage-7 change removed the line of m29, so m29 left the table and m45 was drawn in the same file. m45 widens a sign-extension replication that the assignment truncates back to the same bits, so it cannot change the design. `make mutants MUTANT_UNITS=tqr,inter` killed m04, m06, m28, m30 and m32. m45 passed its test as expected, and its equivalence proof (proofs table) had not finished after more than 20 minutes in the partition step, so it counts as undecided. The full `make mutants` was not run again. |
+| Mutant table changed since the last full run | The stage-7 change removed the line of m29, so m29 left the table and m45 was drawn in the same file. m45 widens a sign-extension replication that the assignment truncates back to the same bits, so it cannot change the design. `make mutants MUTANT_UNITS=tqr,inter` killed m04, m06, m28, m30 and m32. m45 passed its test as expected, and its equivalence proof (proofs table) was stopped after 19 minutes in the partition step, so the run reports m45 as survived and it stands undecided. The full `make mutants` was not run again. |
 | Flop copies merged in synthesis | Synthesis merges a flop that always equals another, so the stage-2 slot copies of tq_pre (`s2_slot_*_q`) reach the netlist as one flop, `s2_slot_ws_q`, and do not split the select fan-out as intended. Keeping them would need a synthesis setting that also keeps constant registers, which was not tried. |
 | Area | The pool holds about 77,000 flops and the working set about 14,000, as the microarchitecture specifies. |
