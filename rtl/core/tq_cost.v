@@ -266,7 +266,7 @@ module tq_cost (
   assign cost_ipl_i16   = issue_i16_p1;
   assign cost_ipl_mode  = issue_mode_p1;
   assign cost_ipl_blk   = raster_blk(issue_raster_p1);
-  assign cost_src_blk   = issue_raster_p2;
+  assign cost_src_blk   = issue_raster_p1;
 
   reg [TQ_ITAG_W-1:0] issue_tag_p2;
 
@@ -287,7 +287,14 @@ module tq_cost (
     end
   end
 
+  // The source block is read a cycle ahead and registered, to keep the
+  // buffer's read mux out of the TQR and SATD input stages. The stage-2
+  // slot of the buffer changes only between MBs, so the early read sees the
+  // same MB.
+  reg [TQ_BLK_W-1:0] src_p2;
+
   always @(posedge clk) begin
+    src_p2          <= pre_src_l;
     issue_satd_p2   <= issue_satd_p1;
     issue_i16_p2    <= issue_i16_p1;
     issue_pass2_p2  <= issue_pass2_p1;
@@ -307,7 +314,7 @@ module tq_cost (
   wire                 rec_valid;
   wire [TQ_ITAG_W-1:0] rec_tag;
   wire [        127:0] rec;
-  wire [        127:0] rec_src;
+  wire [        143:0] rec_diff;
   wire                 dc_valid;
   wire                 dc_slot;
   wire                 dc_comp;
@@ -324,7 +331,7 @@ module tq_cost (
       .in_slot  (issue_slot_p2),
       .in_blk   (issue_raster_p2),
       .in_pred  (ipred_l_pred),
-      .in_src   (pre_src_l),
+      .in_src   (src_p2),
       .in_mf    (ws_mf[255:0]),
       .in_ls    (ws_ls[255:0]),
       .in_qp    (ws_qp_y),
@@ -336,7 +343,7 @@ module tq_cost (
       .rec_valid(rec_valid),
       .rec_tag  (rec_tag),
       .rec      (rec),
-      .rec_src  (rec_src),
+      .rec_diff (rec_diff),
       .dc_valid (dc_valid),
       .dc_slot  (dc_slot),
       .dc_comp  (dc_comp),
@@ -408,8 +415,7 @@ module tq_cost (
       .rst_n    (rst_n),
       .in_valid (rec_valid),
       .in_tag   (rec_tag),
-      .in_rec   (rec),
-      .in_src   (rec_src),
+      .in_diff  (rec_diff),
       .ssd_valid(ssd_valid),
       .ssd_tag  (ssd_tag),
       .ssd_sum  (ssd_sum)
@@ -478,7 +484,7 @@ module tq_cost (
       .satd_in_mode_last(issue_raster_p2 == 4'd15),
       .satd_in_last     (issue_last_p2),
       .satd_in_pred     (ipred_l_pred),
-      .satd_in_src      (pre_src_l),
+      .satd_in_src      (src_p2),
       .satd_done        (satd_done),
       .satd_mode        (satd_mode),
       .satd_value       (satd_value)

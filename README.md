@@ -113,8 +113,8 @@ and cover task and the tq_regs_dq proof were run again, and they passed.
 | Input bubbles per stream or configuration switch, full policy | at most 40, over 200 switches | worst 2, mean 2.0, over 222 and 224 switches | `make switch` |
 | Input bubbles per switch, policy toggled by commits | at most 40 | worst 2, mean 2.0, over 213 and 226 switches | `make test-one TEST=switch_policy` |
 | Input bubbles per switch, pruned policy after a flat last MB | at most 40 | worst 2, mean 2.0, over 63 switches each | `make test-one TEST=switch_pruned` |
-| Clock, ASAP7 RVT slow corner, 1.876 ns, whole design | met | missed by 90 ps in synthesis's layout estimate | `make synth` |
-| Cells and area, whole design | none | 643,618 cells (165,823 flops), 113,831 um2 with 24 one-port macros | `make synth` |
+| Clock, ASAP7 RVT slow corner, 1.876 ns, whole design | met | missed by 79 ps in synthesis's layout estimate | `make synth` |
+| Cells and area, whole design | none | 646,301 cells (166,544 flops), 114,273 um2 with 24 one-port macros | `make synth` |
 | Layout of nine units at 1.876 ns, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | met on all nine; worst WC setup +21.4 ps (tq_cost, with the earlier port delays), worst BC hold +5.0 ps (tq_inter) | `make pnr`, run unit by unit |
 | Routed unit netlists against RTL | equivalent | all nine proved equivalent; the routed tq_regs with the four-lane table RAM not decided | `make eq`, run unit by unit |
 | KLayout DRC of unit layouts, stock flow's ASAP7 deck | none set; `pnr/report.py` fails on any violation | not finished on any unit (latch-up rule, see Known issues) | `make pnr-drc` |
@@ -215,7 +215,7 @@ margin is small (1.0290 against 1.03), and other content may land above it.
 
 | Issue | Reason |
 |---|---|
-| Clock missed in synthesis | The whole-design layout estimate misses 1.876 ns by 90 ps, on the stage-7 add and range check of the inverse transform in the inter path's TQR loop (`sum_p6` to `fits_p7`) and the issue path from tq_cost into its TQR loop (-54 ps). The ideal-clock worst path before repair is -317 ps, from the inverse transform's output into the inter SSD's squaring stage. Earlier runs of the same flow gave +6 ps and +3 ps. The paths are not yet fixed in the RTL. |
+| Clock missed in synthesis | The whole-design layout estimate misses 1.876 ns by 79 ps. Its latest path runs from the chroma cost of tq_inter (`inter_c_cost`) through the saturating 32-bit sum of the MB decision into `mb_cost_i16` of tq_cost_mb. Before the range check of the inverse transform's stage 7 moved onto the carry-save pair and the SSD took registered differences, the same run missed by 256 ps on that range check (`sum_p6` to `fits_p7`). Synthesis gives the same netlist for the same text, but a small change of the text draws the gates anew, so a change away from the latest path can move the estimate by about 100 ps either way (registering `inter_c_cost` in tq_cost gave -178 ps with the lambda-rate product of tq_inter_fin as the latest path, and was not kept). The ideal-clock worst path before repair is -408 ps, in the neighbor unit's write-back state. |
 | Port reference register | The port delays count from the first register that the timer lists. The units have no clock gate, so every register sits at a leaf of one balanced tree (7.8 ps of skew in tq_pool), but a register behind a gate would make every port of its unit late by the gate's delay. |
 | Sign-off runs not done | KLayout's DRC did not finish on any unit, because the deck's latch-up rule ran for over 80 minutes on tq_ipred without finishing (`make pnr-drc`). LVS cannot run for ASAP7 with the installed tools, because neither the stock flow nor the kit has an LVS deck for KLayout, Magic or Netgen. The equivalence check of the routed tq_regs netlist with the four-lane table RAM (`make eq UNIT=tq_regs`) was stopped after 25 minutes without an answer, so it counts as failed until it is run to its end. An equivalence check of the whole-design netlist and gate-level runs with timing were not run. The gate-level runs are zero-delay. |
 | Blind spots of the DRC deck | The deck cannot see inside the RAM macros, which are abstracts, or the unit's pins on datatype 251, and on test shapes it missed 10 nm gaps between 18 nm wires on M1, M2 and M3 while it flagged them on M4 and M5. |
@@ -227,4 +227,7 @@ margin is small (1.0290 against 1.03), and other content may land above it.
 | Generation of a cut picture's markers | When a (0,0) descriptor of the same stream cuts a picture short and takes a pending commit, the markers of the cut picture carry the new generation instead of the one before that start (`malformed_restart`). |
 | Groups held after an abort | When the rest of an aborted picture holds a stale group of an older picture of its stream, a group of the aborted picture can stay on the candidate input until a later MB arrives (`abort_tail`). |
 | A misplaced MB sets CAND_MISSING | A malformed MB of another stream that is dropped can also set CAND_MISSING; the specification leaves this open. |
+| Layout figures older than the TQR loop | The `make pnr`, `make eq-all` and `make gls` figures of Table 1 and Table 3 were measured before the stage-7 range check and the stage-10 differences of the TQR loop changed, and were not run again since. |
+| Mutant table changed since the last full run | The stage-7 change removed the line of m29, so m29 left the table and m45 was drawn in the same file. m45 widens a sign-extension replication that the assignment truncates back to the same bits, so it cannot change the design. `make mutants MUTANT_UNITS=tqr,inter` killed m04, m06, m28, m30 and m32. m45 passed its test as expected, and its equivalence proof (proofs table) was stopped after 19 minutes in the partition step, so the run reports m45 as survived and it stands undecided. The full `make mutants` was not run again. |
+| Flop copies merged in synthesis | Synthesis merges a flop that always equals another, so the stage-2 slot copies of tq_pre (`s2_slot_*_q`) reach the netlist as one flop, `s2_slot_ws_q`, and do not split the select fan-out as intended. Keeping them would need a synthesis setting that also keeps constant registers, which was not tried. |
 | Area | The pool holds about 77,000 flops and the working set about 14,000, as the microarchitecture specifies. |
