@@ -63,7 +63,8 @@ endfunction
 //                           that also draw the rounding, mode bits and chroma
 //                           QP offsets (picture fields are left alone)
 //   scalar_words(w)         PIC_SIZE to THR2 register values
-//   table_words(w)          the bank's 512-word table RAM image
+//   table_words(w)          the bank's 512-word table RAM image, free_words
+//                           included
 //   ls(list, qp, pos)       level scale weight x v that the engine forms
 //   qp_chroma(qp, comp)     chroma QP of component 0 (Cb) or 1 (Cr)
 //   t_mad() to neighbor_exit()  pruned-policy fields of THR0 to THR2
@@ -83,6 +84,7 @@ class tq_bank_cfg;
   int token[5][4][17];
   int level[5][16];
   int last[5][16];
+  bit [31:0] free_words[int];  // contents of words outside every table
 
   local int unsigned rng_state;
 
@@ -309,6 +311,7 @@ class tq_bank_cfg;
         put(image, 'h1C8, cat * 16 + m, 4, level[cat][m]);
         put(image, 'h1DC, cat * 16 + m, 4, last[cat][m]);
       end
+    foreach (free_words[i]) image[i] = free_words[i];
     w = image;
   endfunction
 endclass
