@@ -33,5 +33,6 @@ package tq_tb_pkg;
   `include "tq_tb_tests_switch.svh"
   `include "tq_tb_tests_switch_pruned.svh"
   `include "tq_tb_tests_abort_out.svh"
+  `include "tq_tb_tests_table.svh"
 
 endpackage

@@ -5,6 +5,7 @@
 typedef class tq_pruned_tests;
 typedef class tq_switch_tests;
 typedef class tq_switch_pruned_tests;
+typedef class tq_table_tests;
 
 class tq_tests;
   tq_env            env;
@@ -860,6 +861,7 @@ class tq_tests;
       "switch_last_mb": tq_switch_tests::launch(env, name);
       "switch_policy":  tq_switch_tests::launch(env, "switch");
       "switch_pruned":  tq_switch_pruned_tests::launch(env);
+      "table_traffic":  tq_table_tests::launch(env);
       default:          tq_tb_report::note_fail({"unknown test '", name, "'"});
     endcase
   endtask
