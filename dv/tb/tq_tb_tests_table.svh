@@ -18,6 +18,8 @@ class tq_fetch_probe;
   static longint duration_sum;
   static int     duration_max;
   static int     duration_min = 32'h7FFF_FFFF;
+  static longint start_cycles [$];
+  static int     start_slots  [$];
 
   static function void reset();
     pending[0] = 1'b0;
@@ -33,6 +35,14 @@ class tq_fetch_probe;
     if (pending[1-slot]) overlapped++;
     pending[slot]    = 1'b1;
     started_at[slot] = cycle;
+    start_cycles.push_back(cycle);
+    start_slots.push_back(slot);
+  endfunction
+
+  // Index of the first start at or after a cycle, or -1.
+  static function int first_start(longint cycle);
+    foreach (start_cycles[i]) if (start_cycles[i] >= cycle) return i;
+    return -1;
   endfunction
 
   static function void done(int slot, longint cycle);
@@ -802,11 +812,23 @@ class tq_table_tests extends tq_tests;
     tq_tb_report::check(env.sb.abort_gen.exists(16 * b + pic_b.tag), $sformatf(
                         "fetch_cut %0d: picture B (stream %0d tag %0d) was not aborted", n, b,
                         pic_b.tag));
-    $display(
-        "table_traffic: fetch_cut %0d by %s: B's descriptor at %0d, abort written at %0d, %0d starts on a slot still fetching, %0d starts beside a running fetch",
-        n, tq_tb_report::choose(by_abort, "ABORT", "C's (0,0)"), desc_cycle, abort_cycle,
-        tq_fetch_probe::restarted - restarted_before,
-        tq_fetch_probe::overlapped - overlapped_before);
+    begin
+      int    first = tq_fetch_probe::first_start(desc_cycle - 2);
+      string starts = "no stage-1 start of B and C seen";
+      if (first >= 0 && first + 1 < tq_fetch_probe::start_cycles.size())
+        starts = $sformatf(
+            "B started stage 1 in slot %0d at %0d, C in slot %0d at %0d",
+            tq_fetch_probe::start_slots[first],
+            tq_fetch_probe::start_cycles[first],
+            tq_fetch_probe::start_slots[first+1],
+            tq_fetch_probe::start_cycles[first+1]
+        );
+      $display(
+          "table_traffic: fetch_cut %0d by %s: B's descriptor at %0d, abort written at %0d, %s, %0d starts on a slot still fetching, %0d beside a running fetch",
+          n, tq_tb_report::choose(by_abort, "ABORT", "C's (0,0)"), desc_cycle, abort_cycle,
+          starts, tq_fetch_probe::restarted - restarted_before,
+          tq_fetch_probe::overlapped - overlapped_before);
+    end
   endtask
 
   // ---------------------------------------------------------------------------
