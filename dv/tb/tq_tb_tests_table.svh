@@ -15,9 +15,13 @@ class tq_fetch_probe;
   static int     fetches;
   static int     overlapped;  // starts while the other slot's fetch ran
   static int     restarted;  // starts on a slot whose fetch had not ended
-  static longint duration_sum;
-  static int     duration_max;
-  static int     duration_min = 32'h7FFF_FFFF;
+  static bit     beside       [2];
+  static int     alone_count;
+  static longint alone_sum;
+  static int     alone_max;
+  static int     beside_count;
+  static longint beside_sum;
+  static int     beside_max;
   static longint start_cycles [$];
   static int     start_slots  [$];
 
@@ -33,6 +37,7 @@ class tq_fetch_probe;
   static function void start(int slot, longint cycle);
     if (pending[slot]) restarted++;
     if (pending[1-slot]) overlapped++;
+    beside[slot]     = pending[1-slot];
     pending[slot]    = 1'b1;
     started_at[slot] = cycle;
     start_cycles.push_back(cycle);
@@ -49,9 +54,19 @@ class tq_fetch_probe;
     int length = int'(cycle - started_at[slot]);
     pending[slot] = 1'b0;
     fetches++;
-    duration_sum += length;
-    if (length > duration_max) duration_max = length;
-    if (length < duration_min) duration_min = length;
+    if (beside[slot]) begin
+      beside_count++;
+      beside_sum += length;
+      if (length > beside_max) beside_max = length;
+    end else begin
+      alone_count++;
+      alone_sum += length;
+      if (length > alone_max) alone_max = length;
+    end
+  endfunction
+
+  static function real mean(longint sum, int count);
+    return (count == 0) ? 0.0 : real'(sum) / count;
   endfunction
 endclass
 
@@ -75,11 +90,12 @@ class tq_table_op;
   tq_table_op          after;  // a read of the address that this earlier write used
   bit                  issued;
   bit                  predicted;  // rejection predicted by the bank mirror
-  bit           [31:0] expected;
+  bit           [31:0] expected;  // word of the mirror when the read completed
   bit           [31:0] rdata;
   bit                  err;
   int                  waits;
   bit                  met_fetch;
+  bit                  reset_hit;  // a reset fell in the transfer, which then only has to complete
 endclass
 
 // -----------------------------------------------------------------------------
@@ -140,6 +156,9 @@ class tq_table_tests extends tq_tests;
   int          map_same_quad;
   int          map_other_quad;
   bit          reject_streams[8];
+  tq_table_op  reset_hit_ops[$];
+  int          resets_in_fetch;
+  int          first_reads;
 
   function new(tq_env env);
     super.new(env);
@@ -224,7 +243,6 @@ class tq_table_tests extends tq_tests;
       if (env.sb.bank_table[index][word] === op.wdata) op.wdata = ~op.wdata;
       op.predicted = env.sb.bank_write_rejected(index);
     end
-    if (op.kind == TOP_READ) op.expected = env.sb.bank_table[index][word];
     return 1'b1;
   endfunction
 
@@ -236,6 +254,10 @@ class tq_table_tests extends tq_tests;
     string          where = $sformatf(
         "%s 0x%05h", tq_tb_report::choose(op.write, "write", "read"), op.addr);
 
+    if (op.reset_hit) begin
+      reset_hit_ops.push_back(op);
+      return;
+    end
     if (op.kind == TOP_REG) begin
       regs_done++;
       if (ac != AC_TABLE && op.waits != REG_WAITS) begin
@@ -278,6 +300,10 @@ class tq_table_tests extends tq_tests;
 
     case (op.kind)
       TOP_READ: begin
+        // The mirror takes a write at its completing edge, in no fixed order
+        // with this task, so the expected word is read at the read's own
+        // completion.
+        op.expected = env.sb.bank_table[index][word];
         reads_checked++;
         tq_tb_report::check(!op.err && op.rdata === op.expected, $sformatf(
                             "%s (bank %0d word 0x%03h): 0x%08h, PSLVERR %0d, written 0x%08h (%s a fetch)",
@@ -318,12 +344,12 @@ class tq_table_tests extends tq_tests;
 
   // Transfers in order, each setup phase in the cycle after the previous
   // transfer completed unless the operation asks for a gap.
-  task burst(tq_table_op ops[$]);
+  task burst(tq_table_op ops[$], bit aligned = 1'b0);
     tq_apb_master apb = env.apb;
     int           count = 0;
     while (apb.busy) @(apb.vif.drv_cb);
     apb.busy = 1'b1;
-    @(apb.vif.drv_cb);
+    if (!aligned) @(apb.vif.drv_cb);
     foreach (ops[i]) begin
       tq_table_op op = ops[i];
       longint     busy_before;
@@ -345,6 +371,7 @@ class tq_table_tests extends tq_tests;
       busy_before   = tq_fetch_probe::busy_cycles;
       busy_at_setup = tq_fetch_probe::busy();
       @(apb.vif.drv_cb);
+      if (!sys.rst_n) op.reset_hit = 1'b1;
 
       // access phase
       apb.vif.drv_cb.penable <= 1'b1;
@@ -352,6 +379,7 @@ class tq_table_tests extends tq_tests;
       do begin
         @(apb.vif.drv_cb);
         op.waits++;
+        if (!sys.rst_n) op.reset_hit = 1'b1;
       end while (!apb.vif.drv_cb.pready && op.waits < apb.max_wait);
       if (!apb.vif.drv_cb.pready)
         tq_tb_report::note_fail($sformatf("APB access to 0x%05h never completed", op.addr));
@@ -832,6 +860,134 @@ class tq_table_tests extends tq_tests;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Resets in mid-fetch
+  // ---------------------------------------------------------------------------
+  function tq_table_op accept_write(int bank, int word);
+    tq_table_op op = new();
+    op.kind  = TOP_ACCEPT;
+    op.write = 1'b1;
+    op.addr  = tq_regmap::table_word(bank, word);
+    op.wdata = $urandom;
+    return op;
+  endfunction
+
+  // The first reset falls in the access phase of a table write, a few cycles
+  // into the working-set fetch of an MB. The second ends with table transfers
+  // whose setup phase is the first cycle after it. Table RAM keeps its
+  // contents, while the bank scalars, the commits and the flags reset.
+  task reset_case(int n);
+    int         s = n % RUNNING;
+    int         idle_bank = 2 * RUNNING + $urandom % (16 - 2 * RUNNING);
+    int         word = $urandom % 512;
+    tq_picture  pic;
+    longint     accepted = env.sb.mbs_accepted;
+    int         starts;
+    int         guard = 0;
+    bit         in_fetch;
+    tq_table_op hit[$];
+    tq_table_op first[$];
+    tq_table_op first_read;
+
+    pic = make_picture(s, env.sb.bank_cfg[env.sb.st[s].active_bank], CONTENT_MIXED);
+    env.send(pic);
+    while (env.sb.mbs_accepted < accepted + 2 && guard < 200000) begin
+      @(posedge sys.clk);
+      guard++;
+    end
+    starts = tq_fetch_probe::start_cycles.size();
+    while (tq_fetch_probe::start_cycles.size() == starts && guard < 200000) begin
+      @(posedge sys.clk);
+      guard++;
+    end
+    tq_tb_report::check(guard < 200000, $sformatf("reset case %0d: no fetch started", n));
+    env.cycles(tq_stim::urange(1, 25));
+
+    // reset in the access phase of a table write
+    env.src.flush_req  = 1'b1;
+    env.cand.flush_req = 1'b1;
+    hit.push_back(accept_write(idle_bank, word));
+    fork
+      burst(hit);
+      begin
+        repeat (3) @(env.apb.vif.drv_cb);
+        in_fetch = tq_fetch_probe::busy();
+        assert_reset(tq_stim::urange(3, 8));
+      end
+    join
+    if (in_fetch) resets_in_fetch++;
+    tq_tb_report::check(hit[0].reset_hit, $sformatf(
+                        "reset case %0d: the reset missed the table write", n));
+
+    // transfers in the first cycle after a reset
+    @(posedge sys.clk);
+    assert_reset(tq_stim::urange(3, 6));
+    do @(env.apb.vif.drv_cb); while (!sys.up_next());
+    first_read = table_read($urandom % 16, $urandom % 512);
+    first.push_back(first_read);
+    first.push_back(accept_write(idle_bank, (word + 1) % 512));
+    first.push_back(table_read(idle_bank, (word + 1) % 512));
+    burst(first, 1'b1);
+    first_reads++;
+    $display(
+        "table_traffic: reset case %0d: first reset %s a fetch, table read 0x%05h in the first cycle after the second",
+        n, tq_tb_report::choose(in_fetch, "during", "outside"), first_read.addr);
+
+    // the word written across the reset is known again once rewritten
+    hit.delete();
+    foreach (reset_hit_ops[i])
+    if (reset_hit_ops[i].write) begin
+      int index;
+      int hit_word;
+      void'(tq_regmap::decode(reset_hit_ops[i].addr, index, hit_word));
+      hit.push_back(accept_write(index, hit_word));
+    end
+    reset_hit_ops.delete();
+    burst(hit);
+
+    for (int bank = 0; bank < 16; bank++) for (int i = 0; i < 9; i++) env.sb.bank_scalar[bank][i] = 0;
+    foreach (reject_streams[k]) reject_streams[k] = 1'b0;
+    restore_streams();
+  endtask
+
+  // Bank scalars read zero after the reset. Both banks of every running
+  // stream get their scalars and any table word that differs, and a commit.
+  task restore_streams();
+    for (int s = 0; s < RUNNING; s++) begin
+      for (int b = 1; b >= 0; b--) begin
+        int                bank = 2 * s + b;
+        tq_bank_cfg        cfg = env.sb.bank_cfg[bank];
+        bit         [31:0] scalars[  9];
+        bit         [31:0] words  [512];
+        tq_table_op        ops    [  $];
+        for (int i = 0; i < 9; i++) ops.push_back(reg_op(1'b0, tq_regmap::bank_reg(bank, i), 0));
+        burst(ops);
+        foreach (ops[i])
+        tq_tb_report::check(ops[i].rdata == 0, $sformatf(
+                            "bank %0d scalar %0d reads 0x%08h after reset", bank, i, ops[i].rdata));
+        ops.delete();
+        cfg.scalar_words(scalars);
+        cfg.table_words(words);
+        for (int i = 0; i < 521; i++) begin
+          tq_table_op op = new();
+          op.kind  = TOP_SHADOW;
+          op.write = 1'b1;
+          op.addr  = (i < 9) ? tq_regmap::bank_reg(bank, i) : tq_regmap::table_word(bank, i - 9);
+          op.wdata = (i < 9) ? scalars[i] : words[i-9];
+          ops.push_back(op);
+          if (ops.size() == 32) begin
+            burst(ops);
+            ops.delete();
+          end
+        end
+        burst(ops);
+        env.sb.note_bank(bank, cfg);
+      end
+      setup_stream(s);
+      env.fw.commit(s);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Final read of every bank
   // ---------------------------------------------------------------------------
   task sweep();
@@ -860,10 +1016,12 @@ class tq_table_tests extends tq_tests;
   task table_traffic();
     int pics = 40;
     int cuts = 6;
+    int resets = 2;
     int qps_missed = 0;
     int words_missed = 0;
     void'($value$plusargs("PICS=%d", pics));
     void'($value$plusargs("CUTS=%d", cuts));
+    void'($value$plusargs("RESETS=%d", resets));
     tq_tb_report::check(tq_fetch_probe::bound, "the fetch probe is not bound into tq_top");
     rec_floor              = (env.knobs.rec_ready_pct < 100) ? env.knobs.rec_ready_pct : 100;
     pix_floor              = (env.knobs.pix_ready_pct < 100) ? env.knobs.pix_ready_pct : 100;
@@ -887,6 +1045,13 @@ class tq_table_tests extends tq_tests;
 
     noise_hold = 1'b1;
     for (int n = 0; n < cuts; n++) fetch_cut(n);
+    env.drain();
+    for (int n = 0; n < resets; n++) begin
+      reset_case(n);
+      for (int s = 0; s < RUNNING; s++)
+      env.send(make_picture(s, env.sb.bank_cfg[2*s], CONTENT_MIXED));
+      env.drain();
+    end
     noise_hold = 1'b0;
     env.cycles(500);
     noise_stop = 1'b1;
@@ -919,6 +1084,8 @@ class tq_table_tests extends tq_tests;
                         "table accesses during a fetch: %0d writes, %0d reads, at least %0d each expected",
                         writes_met, reads_met, MIN_MET));
     tq_tb_report::check(rejected > 0, "no table write was rejected");
+    tq_tb_report::check(resets == 0 || resets_in_fetch > 0, $sformatf(
+                        "none of the %0d first resets fell during a fetch", resets));
 
     $display("table_traffic: %0d pictures, %0d shadow words written, longest burst %0d transfers",
              plan.size(), shadow_writes, max_burst);
@@ -929,11 +1096,12 @@ class tq_table_tests extends tq_tests;
         "table_traffic: %0d table reads checked, %0d writes rejected (%0d during a fetch), %0d aimed at a bank that was freed in the same transfer",
         reads_checked, rejected, rejects_met, reject_landed);
     $display(
-        "table_traffic: %0d fetches, %0d to %0d cycles, mean %0.1f; %0d starts beside a running fetch, %0d on a slot still fetching",
-        tq_fetch_probe::fetches, tq_fetch_probe::duration_min, tq_fetch_probe::duration_max,
-        (tq_fetch_probe::fetches == 0) ? 0.0 :
-            real'(tq_fetch_probe::duration_sum) / tq_fetch_probe::fetches,
-        tq_fetch_probe::overlapped, tq_fetch_probe::restarted);
+        "table_traffic: %0d fetches; %0d started alone, mean %0.1f and worst %0d cycles; %0d started beside a running fetch, mean %0.1f and worst %0d; %0d starts on a slot still fetching",
+        tq_fetch_probe::fetches, tq_fetch_probe::alone_count,
+        tq_fetch_probe::mean(tq_fetch_probe::alone_sum, tq_fetch_probe::alone_count),
+        tq_fetch_probe::alone_max, tq_fetch_probe::beside_count,
+        tq_fetch_probe::mean(tq_fetch_probe::beside_sum, tq_fetch_probe::beside_count),
+        tq_fetch_probe::beside_max, tq_fetch_probe::restarted);
     $display(
         "table_traffic: Cb and Cr map words, same word %0d, same quad %0d, other quads %0d; pictures full %0d, pruned %0d, I %0d, P %0d",
         map_same_word, map_same_quad, map_other_quad, policy_pics[0], policy_pics[1],
