@@ -150,7 +150,92 @@ switch_last_mb      a commit and a stream switch on the last MB, 64 wide,
 switch_policy       the switch test with commits that toggle the policy
 switch_pruned       switches after a flat last MB in the pruned policy, with
                     table writes during the first MB's fetch (Section 6)
+table_traffic       table RAM writes, reads and rejected writes back to back
+                    while stage 1 fetches working sets, fetches cut short by
+                    an abort, wait states of every transfer (Section 4.1)
 =================== ==========================================================
+
+4.1 Table RAM traffic
+---------------------
+
+``table_traffic`` runs pictures of streams 0 to 3 in rounds of random order
+while firmware keeps the table RAM port busy. Most pictures after a stream's
+first take a commit, and the new image gives every entry of one or more
+tables its own random value, so that a word taken from the wrong lane, row or
+quad changes the records. The tables drawn are the multipliers, the scaling
+lists, the dequantizer bases, the chroma QP map, lambda and the token, level
+and last-position bits, and the free words between the tables get random
+contents too. A picture QP of 26 with MB deltas dealt from a shuffled deck of
+0 to 51 reaches every luma QP, odd and even, and picture QPs of 0 and 51 make
+the deltas clip. Random chroma offsets select every map word of both
+components, with the Cb and Cr words in the same word, in the same quad and in
+different quads. Banks change between the full and the pruned policy and
+between I and P pictures, and the scoreboard compares every record and pixel
+packet with the model.
+
+Firmware writes only the shadow words that differ from the bank, in random
+order and in bursts of 1 to 24 transfers, each setup phase in the cycle after
+the previous transfer completes. Mixed into these bursts, and sent in short
+bursts at random times, are table reads of all 16 banks, writes to active
+banks and to shadows that an MB in flight still uses, and writes to the banks
+of streams 4 to 7, which never run. Every read must return the last accepted
+write of its word. Every rejected write is followed by a read of its word, and
+ERR and the stream's S_ERR must show ``WRITE_REJECT``. Every transfer must
+complete with the wait states of the interface's Concurrent requests section.
+The probe ``tq_tb_fetch_mon``, bound into ``tq_top``, follows each slot's
+working-set fetch from ``pre_s1_start`` to ``regs_ws_done``, so that each
+transfer is counted as meeting a fetch or not, and at least 100 table writes
+and 100 table reads must meet one. At the end every word and scalar of every
+bank is read back.
+
+The test then cuts fetches short (six cases, ``+CUTS`` sets the number).
+Picture A runs until its last MB holds stage 2. Picture B sends only its MB
+(0,0), which is dropped in stage 1, in even cases by an ABORT write within
+about 25 cycles of its descriptor and in odd cases by the (0,0) descriptor of
+picture C that follows it at once. C's first MB then takes the freed slot
+about 51 cycles after B's descriptor, while table writes run back to back.
+C must be decided with its own working set, and B must end with an abort
+marker on both outputs.
+
+Two reset cases follow (``+RESETS`` sets the number). In each, a first reset
+falls in the access phase of a table write a few cycles after an MB's
+working-set fetch starts, and a second reset ends with a table read, a table
+write and a read of that word whose setup phase is the first cycle after it.
+The reads must return the words written before, because table RAM keeps its
+contents through a reset, and every bank scalar must read zero. The word
+written across the first reset is written again, since that access only has
+to complete. Firmware then restores the scalars of both banks of each running
+stream and commits, and one picture of every running stream must match the
+model.
+
+Table 3a gives the figures of the runs on the RTL before the four-lane table
+RAM, as ``make test-one TEST=table_traffic`` printed them.
+
+Table 3a. Table RAM traffic.
+
+=================================== ============ ======== ======== ========
+Figure                              Requirement  Seed 1   Seed 2   Seed 3
+=================================== ============ ======== ======== ========
+Records and pixel packets compared  every MB     452      405      343
+Table writes during a fetch         at least 100 12,873   11,881   12,040
+Table reads during a fetch          at least 100 2,819    2,720    2,014
+Table reads checked                 every one    13,593   13,908   12,063
+Writes rejected                     as the bank  1,486    1,651    1,068
+                                    rules give
+Rejected during a fetch                          776      792      550
+Transfers with other wait states    0            0        0        0
+Fetch alone, mean cycles                         241.7    242.6    247.5
+Fetch alone, worst cycles                        271      273      272
+Fetch beside another, worst cycles               479      479      479
+First resets during a fetch         at least one 2 of 2   2 of 2   2 of 2
+=================================== ============ ======== ======== ========
+
+Every run passed. The fetch is timed from its ``pre_s1_start`` to its
+``regs_ws_done``, and a fetch that starts while the other slot's fetch runs
+waits for it, which the worst figure beside another fetch includes. In the
+cuts, the first MB of C started stage 1 in B's slot about 270 cycles after
+B's descriptor, once B's fetch had ended, so on this RTL the cut never met a
+running fetch in the same slot.
 
 5 Pruned policy
 ===============
