@@ -323,6 +323,8 @@ class tq_table_tests extends tq_tests;
       end
       TOP_SHADOW: shadow_writes++;
       TOP_REJECT: begin
+        tq_stream_mirror m = env.sb.st[index/2];
+        bit              loose;
         if (op.met_fetch) rejects_met++;
         if (op.err) begin
           rejected++;
@@ -332,8 +334,11 @@ class tq_table_tests extends tq_tests;
         end
         // A bank that rejects at the setup and at the completion rejects
         // throughout, because no commit can be written during the transfer.
+        // A shadow held only by MBs of aborted pictures may already be free.
+        loose = env.sb.bank_loose(index) && !(m.active_valid && m.active_bank == index) &&
+            !m.pending;
         op.predicted = op.predicted && env.sb.bank_write_rejected(index) &&
-            env.sb.bank_settled(index);
+            env.sb.bank_settled(index) && !loose;
         tq_tb_report::check(!op.predicted || op.err, $sformatf(
                             "%s: bank %0d is active or in use, but the write was accepted", where,
                             index));
