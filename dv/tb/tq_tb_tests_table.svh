@@ -818,6 +818,10 @@ class tq_table_tests extends tq_tests;
     pic_b = make_picture(b, env.sb.bank_cfg[env.sb.st[b].active_bank], CONTENT_RANDOM);
     pic_c = make_picture(c, env.sb.bank_cfg[env.sb.st[c].active_bank], CONTENT_MIXED);
     if (pic_a.cfg.pic_type == 1) foreach (pic_a.mbs[i]) tq_stim::make_cands(pic_a.mbs[i], 4);
+
+    // B's group is its header alone, so that C's descriptor can follow B's
+    // packet at once and meet B's fetch.
+    tq_stim::make_cands(pic_b.mbs[0], 0);
     stretch_on = 1'b1;
     fork
       stretch();
