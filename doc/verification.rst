@@ -375,6 +375,37 @@ cuts, the first MB of C started stage 1 in B's slot about 270 cycles after
 B's descriptor, once B's fetch had ended, so on this RTL the cut never met a
 running fetch in the same slot.
 
+Table 3d gives the same figures on the RTL with the four-lane table RAM and
+the quad-wide fetch, from ``make test-one TEST=table_traffic``.
+
+Table 3d. Table RAM traffic, four-lane table RAM.
+
+=================================== ============ ======== ======== ========
+Figure                              Requirement  Seed 1   Seed 2   Seed 3
+=================================== ============ ======== ======== ========
+Records and pixel packets compared  every MB     452      405      343
+Table writes during a fetch         at least 100 3,701    3,489    3,574
+Table reads during a fetch          at least 100 815      829      553
+Table reads checked                 every one    13,771   13,918   12,072
+Writes rejected                     as the bank  1,558    1,654    1,063
+                                    rules give
+Rejected during a fetch                          241      221      153
+Transfers with other wait states    0            0        0        0
+Fetch alone, mean cycles                         69.0     69.5     70.8
+Fetch alone, worst cycles                        79       80       79
+Fetch beside another, worst cycles               99       99       99
+First resets during a fetch         at least one 2 of 2   2 of 2   2 of 2
+=================================== ============ ======== ======== ========
+
+Every run passed, and every fetch ended well inside the 131 cycles of the
+shortest stage-2 MB. A fetch that starts beside another waits for it, which
+the worst figure includes. In the cuts by an ABORT write, C's first MB
+started stage 1 in B's slot 78 to 80 cycles after B's start, the length of
+B's fetch, and in the cuts by C's descriptor C took the other slot. No cut
+therefore started a slot whose fetch was still running, and the cancel of a
+running fetch is not reached at the top level, although B's group is its
+header alone and C's descriptor could follow B's packet after 51 cycles.
+
 5 Pruned policy
 ===============
 
