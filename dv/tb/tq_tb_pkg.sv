@@ -34,6 +34,7 @@ package tq_tb_pkg;
   `include "tq_tb_tests_switch.svh"
   `include "tq_tb_tests_switch_pruned.svh"
   `include "tq_tb_tests_abort_out.svh"
+  `include "tq_tb_tests_table.svh"
   `include "tq_tb_tests_probe.svh"
 
 endpackage
