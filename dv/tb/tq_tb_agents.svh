@@ -12,6 +12,7 @@ class tq_apb_master;
   int               max_wait                                                 = 200;
   longint           accesses;
   int               last_waits;  // access-phase cycles of the last transfer
+  int               urgent_waiting;  // urgent transfers queued for the bus
 
   function new(virtual tq_apb_if vif, virtual tq_sys_if sys);
     this.vif = vif;
@@ -29,11 +30,20 @@ class tq_apb_master;
   endtask
 
   // One transfer. With aligned set the caller has just been woken by the
-  // clock, and the setup phase starts in the cycle that edge began.
+  // clock, and the setup phase starts in the cycle that edge began. An
+  // urgent transfer takes the bus after the one in progress, ahead of every
+  // ordinary transfer that waits.
   task access (input bit write, input bit [16:0] addr, input bit [31:0] wdata, input bit [3:0] strb,
-               output bit [31:0] rdata, output bit err, input bit aligned = 1'b0);
+               output bit [31:0] rdata, output bit err, input bit aligned = 1'b0,
+               input bit urgent = 1'b0);
     int waits;
-    while (busy) @(vif.drv_cb);
+    if (urgent) begin
+      urgent_waiting++;
+      while (busy) @(vif.drv_cb);
+      urgent_waiting--;
+    end else begin
+      while (busy || urgent_waiting > 0) @(vif.drv_cb);
+    end
     busy = 1'b1;
     if (!aligned) @(vif.drv_cb);
 
@@ -64,9 +74,10 @@ class tq_apb_master;
     busy = 1'b0;
   endtask
 
-  task write(input bit [16:0] addr, input bit [31:0] data, output bit err);
+  task write(input bit [16:0] addr, input bit [31:0] data, output bit err,
+             input bit urgent = 1'b0);
     bit [31:0] unused;
-    access (1'b1, addr, data, 4'hF, unused, err);
+    access (1'b1, addr, data, 4'hF, unused, err, 1'b0, urgent);
   endtask
 
   task read(input bit [16:0] addr, output bit [31:0] data, output bit err);

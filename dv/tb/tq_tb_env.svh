@@ -17,9 +17,10 @@ class tq_firmware;
     this.sys = sys;
   endfunction
 
-  task write(input bit [16:0] addr, input bit [31:0] data, input bit expect_err = 1'b0);
+  task write(input bit [16:0] addr, input bit [31:0] data, input bit expect_err = 1'b0,
+             input bit urgent = 1'b0);
     bit err;
-    apb.write(addr, data, err);
+    apb.write(addr, data, err, urgent);
     tq_tb_report::check(
         err == expect_err, $sformatf(
         "write 0x%05h = 0x%08h: PSLVERR %0d, expected %0d", addr, data, err, expect_err));
@@ -93,6 +94,12 @@ class tq_firmware;
 
   task commit(int stream);
     write(tq_regmap::stream_reg(stream, 'h04), 32'h1);
+  endtask
+
+  // Firmware issues an abort ahead of the configuration writes it has
+  // queued, so that the abort reaches a picture that is still open.
+  task abort(int stream, int tag);
+    write(17'h00014, {24'h0, 4'(tag), 1'b0, 3'(stream)}, 1'b0, 1'b1);
   endtask
 
   task enable(int stream, bit on);

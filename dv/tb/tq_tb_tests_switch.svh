@@ -62,6 +62,7 @@ class tq_switch_pic;
   bit         programmed;
   bit         ready;
   bit         aborted;
+  int         abort_delay;  // cycles from the MB taken to the ABORT write completing
   int         writes;
 endclass
 
@@ -105,6 +106,8 @@ class tq_switch_tests extends tq_tests;
   int ready_min = 20;  // least TREADY chance drawn for an output, percent
   int apb_writes;
   int changed[string];  // commits that changed each field
+  int aborts_taken;
+  int abort_delay_worst;
   bit [127:0] headers[2][$];  // record, pixel
   longint header_cycles[2][$];
 
@@ -319,9 +322,14 @@ class tq_switch_tests extends tq_tests;
     end
   endtask
 
+  // The ABORT write goes ahead of the shadow writes that wait for the bus.
+  // Behind a whole shadow write it could complete after the picture closed,
+  // and the interface then ignores it. At least one MB of the picture is
+  // still to enter, so the picture stays open far longer than the write takes.
   task aborter(tq_switch_pic e);
     tq_mb_in mb = e.pic.mbs[e.abort_after-1];
     int guard = 0;
+    longint taken;
     while (!(env.sb.last_desc != null && env.sb.last_desc.mb == mb) && guard < 400000) begin
       @(posedge sys.clk);
       guard++;
@@ -329,14 +337,24 @@ class tq_switch_tests extends tq_tests;
     tq_tb_report::check(guard < 400000, $sformatf(
                         "picture %0d: MB %0d never taken before its abort", e.index, e.abort_after
                         ));
-    env.fw.write(17'h00014, {24'h0, 4'(e.tag), 1'b0, 3'(e.stream)});
+    taken = sys.cycle;
+    env.fw.abort(e.stream, e.tag);
+    e.abort_delay = int'(sys.cycle - taken);
+    if (e.abort_delay > abort_delay_worst) abort_delay_worst = e.abort_delay;
 
-    // the scoreboard takes the write at the same edge, in no fixed order
+    // The scoreboard takes the write at the same edge, in no fixed order, and
+    // holds the abort only if the picture was open under the interface's rule.
     env.cycles(2);
     e.aborted = env.sb.abort_gen.exists(16 * e.stream + e.tag);
-    tq_tb_report::check(
-        e.aborted, $sformatf(
-        "abort of picture %0d (stream %0d tag %0d) not taken", e.index, e.stream, e.tag));
+    if (e.aborted) aborts_taken++;
+    tq_tb_report::check(e.aborted, $sformatf(
+                        "abort of picture %0d (stream %0d tag %0d) completed %0d cycles after MB %0d was taken, with the picture closed",
+                        e.index,
+                        e.stream,
+                        e.tag,
+                        e.abort_delay,
+                        e.abort_after
+                        ));
   endtask
 
   // Pictures go to the source in plan order, a few ahead of the one entering,
@@ -641,6 +659,11 @@ class tq_switch_tests extends tq_tests;
     check_generations();
     measure(next_to_abort, starved);
     report_figures(next_to_abort, starved);
+    $display(
+        "switch: %0d of %0d aborts taken, each ABORT write completed at most %0d cycles after its MB was taken",
+        aborts_taken, aborts, abort_delay_worst);
+    tq_tb_report::check(aborts_taken == aborts, $sformatf(
+                        "%0d of %0d planned aborts taken", aborts_taken, aborts));
     tq_tb_report::check(switches.count >= SWITCH_TARGET, $sformatf(
                         "%0d switches measured, fewer than %0d", switches.count, SWITCH_TARGET));
     tq_tb_report::check(switches.worst <= BUBBLE_LIMIT, $sformatf(
