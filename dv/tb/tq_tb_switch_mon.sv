@@ -31,6 +31,7 @@ module tq_switch_mon (
   longint cycle;
   bit     src_mid;
   longint src_idle_last;
+  longint releases;
   longint release_last;
   longint full_first;
   longint desc_origin;
@@ -41,6 +42,7 @@ module tq_switch_mon (
     cycle                  = 0;
     src_mid                = 1'b0;
     src_idle_last          = -1;
+    releases               = 0;
     release_last           = -1;
     full_first             = -1;
     desc_origin            = -1;
@@ -73,10 +75,11 @@ module tq_switch_mon (
       if (cost_mb_start) begin
         tq_switch_probe::stage2_start(cycle, int'(ws_stream), int'(ws_tag), int'(ws_mbx),
                                       int'(ws_mby), release_last, full_first, src_idle_last,
-                                      desc_origin, s1_origin, start_last);
+                                      desc_origin, s1_origin, start_last, releases);
         start_last = cycle;
       end
       if (cost_s2_release) begin
+        releases++;
         release_last = cycle;
         full_first   = -1;
       end

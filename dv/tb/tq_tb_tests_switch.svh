@@ -19,6 +19,7 @@ class tq_switch_start;
   longint desc_origin;  // last (0,0) descriptor taken at the source port
   longint s1_origin;  // last pre_s1_start at (0,0)
   longint prev_start;
+  longint releases;  // cost_s2_release pulses before this start
 endclass
 
 class tq_switch_probe;
@@ -27,7 +28,8 @@ class tq_switch_probe;
 
   static function void stage2_start(longint cycle, int stream, int tag, int mbx, int mby,
                                     longint release_cycle, longint full_cycle, longint src_idle,
-                                    longint desc_origin, longint s1_origin, longint prev_start);
+                                    longint desc_origin, longint s1_origin, longint prev_start,
+                                    longint releases);
     tq_switch_start s = new();
     s.cycle         = cycle;
     s.stream        = stream;
@@ -40,6 +42,7 @@ class tq_switch_probe;
     s.desc_origin   = desc_origin;
     s.s1_origin     = s1_origin;
     s.prev_start    = prev_start;
+    s.releases      = releases;
     starts.push_back(s);
   endfunction
 endclass
@@ -106,8 +109,11 @@ class tq_switch_tests extends tq_tests;
   int ready_min = 20;  // least TREADY chance drawn for an output, percent
   int apb_writes;
   int changed[string];  // commits that changed each field
+  int writes_running;  // shadow words written while the stream had a picture open
+  int commits_open;  // commits written while the stream's previous picture was open
   int aborts_taken;
   int abort_delay_worst;
+  longint held[2];  // output cycles with TVALID high and TREADY low, record and pixel
   bit [127:0] headers[2][$];  // record, pixel
   longint header_cycles[2][$];
 
@@ -164,46 +170,23 @@ class tq_switch_tests extends tq_tests;
   function tq_bank_cfg mutate(tq_bank_cfg from, bit scalars_only);
     tq_bank_cfg cfg = new from;
     int         count = tq_stim::urange(1, 3);
-    if ($urandom % 2 == 0) begin
-      pick_size(cfg);
-      changed["size"]++;
-    end
-    if ($urandom % 3 == 0) begin
-      cfg.pic_type = 1 - cfg.pic_type;
-      changed["type"]++;
-    end
-    if (policy_change && $urandom % 3 == 0) begin
-      cfg.policy = 1 - cfg.policy;
-      changed["policy"]++;
-    end
+    if ($urandom % 2 == 0) pick_size(cfg);
+    if ($urandom % 3 == 0) cfg.pic_type = 1 - cfg.pic_type;
+    if (policy_change && $urandom % 3 == 0) cfg.policy = 1 - cfg.policy;
     for (int n = 0; n < count; n++) begin
       case ($urandom % (scalars_only ? 3 : 7))
-        0: begin
-          cfg.pic_qp = tq_stim::urange(0, 51);
-          changed["qp"]++;
-        end
+        0: cfg.pic_qp = tq_stim::urange(0, 51);
         1: begin
           cfg.cb_qp_offset = tq_stim::urange(-12, 12);
           cfg.cr_qp_offset = tq_stim::urange(-12, 12);
-          changed["chroma-offsets"]++;
         end
         2: begin
           cfg.round_intra = tq_stim::urange(0, 255);
           cfg.round_inter = tq_stim::urange(0, 255);
-          changed["rounding"]++;
         end
-        3: begin
-          new_lists(cfg);
-          changed["scaling-lists"]++;
-        end
-        4: begin
-          new_lambda(cfg);
-          changed["lambda"]++;
-        end
-        5: begin
-          new_rate_tables(cfg);
-          changed["coefficient-bits"]++;
-        end
+        3: new_lists(cfg);
+        4: new_lambda(cfg);
+        5: new_rate_tables(cfg);
         default: begin
           cfg.bits_i4_mpm = tq_stim::urange(0, 255);
           cfg.bits_i4_rem = tq_stim::urange(0, 255);
@@ -213,11 +196,44 @@ class tq_switch_tests extends tq_tests;
             cfg.bits_chroma[i] = tq_stim::urange(0, 255);
             cfg.bits_inter[i]  = tq_stim::urange(0, 255);
           end
-          changed["mode-bits"]++;
         end
       endcase
     end
     return cfg;
+  endfunction
+
+  // What a commit changes, taken from the words firmware writes rather than
+  // from the draw, which can leave a field as it was.
+  function void note_changes(tq_bank_cfg from, tq_bank_cfg to);
+    bit [31:0] old_scalars[9];
+    bit [31:0] new_scalars[9];
+    bit [31:0] old_words  [512];
+    bit [31:0] new_words  [512];
+    from.scalar_words(old_scalars);
+    to.scalar_words(new_scalars);
+    from.table_words(old_words);
+    to.table_words(new_words);
+
+    // PIC_SIZE, PIC_CTRL, ROUND and MODEBITS0 to 2
+    if (old_scalars[0] != new_scalars[0]) changed["size"]++;
+    if (old_scalars[1][0] != new_scalars[1][0]) changed["type"]++;
+    if (old_scalars[1][1] != new_scalars[1][1]) changed["policy"]++;
+    if (old_scalars[1][13:8] != new_scalars[1][13:8]) changed["qp"]++;
+    if (old_scalars[1][28:16] != new_scalars[1][28:16]) changed["chroma-offsets"]++;
+    if (old_scalars[2] != new_scalars[2]) changed["rounding"]++;
+    if (old_scalars[3] != new_scalars[3] || old_scalars[4] != new_scalars[4] ||
+        old_scalars[5] != new_scalars[5])
+      changed["mode-bits"]++;
+
+    // multipliers and scaling lists, lambda, token, level and last bits
+    if (words_differ(old_words, new_words, 'h000, 'h138)) changed["scaling-lists"]++;
+    if (words_differ(old_words, new_words, 'h150, 'h16A)) changed["lambda"]++;
+    if (words_differ(old_words, new_words, 'h170, 'h1F0)) changed["coefficient-bits"]++;
+  endfunction
+
+  static function bit words_differ(bit [31:0] a[512], bit [31:0] b[512], int first, int last);
+    for (int i = first; i < last; i++) if (a[i] != b[i]) return 1'b1;
+    return 1'b0;
   endfunction
 
   // flat, default or random scaling lists, with their multipliers
@@ -277,15 +293,21 @@ class tq_switch_tests extends tq_tests;
     for (int i = 0; i < 9; i++) begin
       if (scalars[i] === env.sb.bank_scalar[bank][i]) continue;
       env.fw.write(tq_regmap::bank_reg(bank, i), scalars[i]);
+      note_running(stream);
       writes++;
     end
     for (int i = 0; i < 512; i++) begin
       if (words[i] === env.sb.bank_table[bank][i]) continue;
       env.fw.write(tq_regmap::table_word(bank, i), words[i]);
+      note_running(stream);
       writes++;
     end
     env.sb.note_bank(bank, cfg);
   endtask
+
+  function void note_running(int stream);
+    if (env.sb.st[stream].open_tags.size() > 0) writes_running++;
+  endfunction
 
   function int started();
     return env.sb.starts_gen.size();
@@ -318,6 +340,7 @@ class tq_switch_tests extends tq_tests;
       while (!e.programmed) @(posedge sys.clk);
       wait_started(e.prev_same);
       env.fw.commit(e.stream);
+      if (env.sb.is_open(e.stream, plan[e.prev_same].tag)) commits_open++;
       e.ready = 1'b1;
     end
   endtask
@@ -355,6 +378,15 @@ class tq_switch_tests extends tq_tests;
                         e.abort_delay,
                         e.abort_after
                         ));
+  endtask
+
+  // output cycles held by backpressure
+  task watch_held(bit is_pix);
+    virtual tq_axis_rx_if #(128) vif = is_pix ? env.pix_mon.vif : env.rec_mon.vif;
+    forever begin
+      @(vif.rcv_cb);
+      if (vif.rcv_cb.tvalid && !vif.tready) held[is_pix]++;
+    end
   endtask
 
   // Pictures go to the source in plan order, a few ahead of the one entering,
@@ -433,8 +465,12 @@ class tq_switch_tests extends tq_tests;
       end else begin
         e.commit = tq_stim::urange(0, 99) < commit_pct;
         e.scalars_only = e.prev_same == i - 1 && plan[i-1].commit;
-        if (e.commit) e.cfg = mutate(last_cfg[s], e.scalars_only);
-        else e.cfg = last_cfg[s];
+        if (e.commit) begin
+          e.cfg = mutate(last_cfg[s], e.scalars_only);
+          note_changes(last_cfg[s], e.cfg);
+        end else begin
+          e.cfg = last_cfg[s];
+        end
         e.ready = !e.commit;
       end
       if (i >= 8 && tq_stim::urange(0, 99) < abort_pct)
@@ -466,7 +502,8 @@ class tq_switch_tests extends tq_tests;
   // Measurement
   // ---------------------------------------------------------------------------
   // A gap counts only when the source input was valid in every cycle from
-  // the start of the MB before it.
+  // the start of the MB before it. The candidate input has no gaps either,
+  // so its TVALID falls only once every group sent has been taken.
   function bit source_full(tq_switch_start s);
     return s.src_idle < s.prev_start;
   endfunction
@@ -513,6 +550,18 @@ class tq_switch_tests extends tq_tests;
                         ));
   endfunction
 
+  // Between two MB starts with no abort near them, stage 2 releases exactly
+  // once, so that a release pulse that stuck or repeated cannot shorten a
+  // measured gap. A dropped MB can add a release of its own.
+  function void one_release(tq_switch_start earlier, tq_switch_start s);
+    tq_tb_report::check(s.releases == earlier.releases + 1, $sformatf(
+                        "%0d releases between the stage-2 starts at %0d and %0d",
+                        s.releases - earlier.releases,
+                        earlier.cycle,
+                        s.cycle
+                        ));
+  endfunction
+
   function void measure(output int next_to_abort, output int starved);
     tq_switch_start starts        [$] = tq_switch_probe::starts;
     tq_switch_pic   entering;
@@ -544,6 +593,7 @@ class tq_switch_tests extends tq_tests;
                             s.mby
                             ));
         next_addr++;
+        if (k > 0 && entering != null && !entering.aborted) one_release(starts[k-1], s);
         if (k > 0 && source_full(s)) mb_gaps.add(s);
         continue;
       end
@@ -580,6 +630,7 @@ class tq_switch_tests extends tq_tests;
                  entering.stream, s.src_idle, describe(s));
         continue;
       end
+      one_release(starts[k-1], s);
       if (prev.stream != entering.stream || entering.commit) begin
         switches.add(s);
         stage1_split(s);
@@ -626,6 +677,7 @@ class tq_switch_tests extends tq_tests;
     int commits = 0;
     int aborts = 0;
     int same_stream = 0;
+    string required[4] = '{"qp", "scaling-lists", "lambda", "coefficient-bits"};
 
     void'($value$plusargs("PICS=%d", pics));
     void'($value$plusargs("COMMIT_PCT=%d", commit_pct));
@@ -650,6 +702,10 @@ class tq_switch_tests extends tq_tests;
     tq_switch_probe::starts.delete();
 
     fork
+      watch_held(1'b0);
+      watch_held(1'b1);
+    join_none
+    fork
       programmer();
       committer();
       feeder();
@@ -662,10 +718,29 @@ class tq_switch_tests extends tq_tests;
     $display(
         "switch: %0d of %0d aborts taken, each ABORT write completed at most %0d cycles after its MB was taken",
         aborts_taken, aborts, abort_delay_worst);
+    $display(
+        "switch: %0d shadow words written while their stream had a picture open, %0d commits while its previous picture was open",
+        writes_running, commits_open);
+    $display("switch: outputs held by backpressure in %0d record and %0d pixel cycles", held[0],
+             held[1]);
+
+    // the stimulus reached every case the switch test names
     tq_tb_report::check(aborts_taken == aborts, $sformatf(
                         "%0d of %0d planned aborts taken", aborts_taken, aborts));
-    tq_tb_report::check(switches.count >= SWITCH_TARGET, $sformatf(
-                        "%0d switches measured, fewer than %0d", switches.count, SWITCH_TARGET));
+    tq_tb_report::check(writes_running > 0 && commits_open > 0, $sformatf(
+                        "%0d shadow words and %0d commits written while their stream ran",
+                        writes_running,
+                        commits_open
+                        ));
+    tq_tb_report::check(held[0] > 0 && held[1] > 0, $sformatf(
+                        "outputs held in %0d record and %0d pixel cycles", held[0], held[1]));
+    foreach (required[i])
+    tq_tb_report::check(times(required[i]) > 0, $sformatf("no commit changed %s", required[i]));
+    if (policy_change)
+      tq_tb_report::check(times("policy") > 0, "no commit changed the policy");
+
+    tq_tb_report::check(switches.count > SWITCH_TARGET, $sformatf(
+                        "%0d switches measured, not over %0d", switches.count, SWITCH_TARGET));
     tq_tb_report::check(switches.worst <= BUBBLE_LIMIT, $sformatf(
                         "worst switch took %0d bubbles, limit %0d (%s)",
                         switches.worst,
@@ -887,6 +962,7 @@ class tq_switch_tests extends tq_tests;
         int             gap = int'(s.cycle - s.release_cycle - 1);
         if (!(s.stream == new_stream && s.tag == pic_b.tag && s.mbx == 0 && s.mby == 0)) continue;
         measured++;
+        if (k > 0) one_release(tq_switch_probe::starts[k-1], s);
         $display("switch_last_mb: round %0d, %0s output stalled: %0d bubbles (%s)", r, outputs[r],
                  gap, describe(s));
         tq_tb_report::check(source_full(s), $sformatf(

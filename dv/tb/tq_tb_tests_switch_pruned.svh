@@ -342,7 +342,7 @@ class tq_switch_pruned_tests extends tq_switch_tests;
                         overlapped,
                         overlap_needed
                         ));
-    tq_tb_report::check(4 * switches.count >= 3 * (pics - 1), $sformatf(
+    tq_tb_report::check(switches.count > 0 && 4 * switches.count >= 3 * (pics - 1), $sformatf(
                         "%0d of %0d switches measured", switches.count, pics - 1));
     tq_tb_report::check(switches.worst <= BUBBLE_LIMIT, $sformatf(
                         "worst switch took %0d bubbles, limit %0d (%s)",
