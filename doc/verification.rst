@@ -143,7 +143,7 @@ malformed           every malformed source kind, then a clean picture
 tables_random       random tables whose rate sums saturate
 perf                cycles per MB, full policy, I and P pictures
 perf_p              cycles per MB with four motion-estimator candidates
-switch              200 and more stream and configuration switches under
+switch              more than 200 stream and configuration switches under
                     backpressure, with their input bubbles (Section 6)
 switch_last_mb      a commit and a stream switch on the last MB, 64 wide,
                     with the record, the pixel and both outputs stalled
@@ -247,10 +247,15 @@ the algorithm chapter). The target of record remains ``make ratio``.
 Switch bubbles are counted as the microarchitecture defines them (Switch
 bubbles section). The probe ``tq_switch_mon`` is bound into ``tq_top`` and
 only observes. At every ``cost_mb_start`` it records the cycle, the MB's
-stream, tag and position from the working set, and the cycle of the last
-``cost_s2_release`` before it. At the source port it sees the picture starts
-and the last cycle in which TVALID was low. The bubbles of a start are the
-cycles strictly between that release and the start.
+stream, tag and position from the working set, the cycle of the last
+``cost_s2_release`` before it and the number of releases so far. At the
+source port it sees the picture starts and the last cycle in which TVALID
+was low. The bubbles of a start are the cycles strictly between that
+release and the start. The candidate input is not watched. Its driver has
+no gaps in these tests, so its TVALID is low only once every group sent has
+been taken, which never holds stage 1 back. In ``switch_last_mb`` seed 2,
+where only two pictures are queued, the candidate input had taken every
+group of the second picture before its first MB reached stage 2.
 
 A picture start is a switch when its stream differs from that of the
 previous picture or when it takes a commit. The test checks the generation
@@ -258,10 +263,21 @@ of every picture start against its plan, so a start counted as a commit has
 taken exactly one. A start is left out of the figures, and printed, when the
 previous picture was aborted, because the discarded rest of that picture
 holds the source input, or when source TVALID was low in any cycle from the
-stage-2 start of the MB before it. The test fails when fewer than 200
-switches are measured or when one takes more than 40 bubbles. Picture
-starts that are no switch and MB starts inside pictures are printed for
-comparison.
+stage-2 start of the MB before it. The test fails when 200 or fewer
+switches are measured or when one takes more than 40 bubbles.
+Picture starts that are no switch and MB starts inside pictures are printed
+for comparison.
+
+The measurement cannot pass by default. The probe sets a flag that every
+switch test reads, so a test fails when the probe is not bound, and every
+test fails when it measures no switch. Between two MB starts that are not
+next to an aborted picture, stage 2 must release exactly once, so a release
+that sticks high or repeats cannot shorten a gap. Starts next to an aborted
+picture are left out of that check, because the interface does not say how
+stage 2 disposes of a dropped MB, and two releases between starts were seen
+there. In runs of ``switch`` cut to 12 pictures, a copy of the probe whose
+release input was tied high and a file list without the probe both made the
+test fail.
 
 6.2 Stimulus
 ------------
@@ -275,12 +291,26 @@ lists with their multipliers, lambda, the coefficient-bit tables, the
 rounding and the mode bits, and often the picture size and type. Firmware
 writes only the shadow words that differ from the bank's image while the
 stream's pictures run, and commits once the stream's previous picture has
-started. About one picture in twenty is aborted after one MB or more. For
-every picture, each output draws a TREADY chance between 20 and 100 percent
-(from 5 percent with ``+READY_MIN=5`` in seed 2) and stalls of up to 400
-cycles. The source and candidate inputs have no gaps, and at most
-three pictures wait at the source ahead of the one entering. Scoreboarding
-and the one-generation-per-picture check stay on.
+started. About one picture in twenty is aborted after one MB or more and
+before its last two MBs are taken. The ABORT write goes ahead of any shadow
+write that waits for the bus, as firmware would issue it, so it completes
+within a few cycles while the picture is still open. For every picture,
+each output draws a TREADY chance between 20 and 100 percent (from 5
+percent with ``+READY_MIN=5`` in seed 2) and stalls of up to 400 cycles.
+The source and candidate inputs have no gaps, and at most three pictures
+wait at the source ahead of the one entering. Scoreboarding and the
+one-generation-per-picture check stay on.
+
+The test also fails unless its stimulus reached the cases that the
+requirements name for it:
+
+* every planned abort was taken,
+* counted from the words firmware writes, at least one commit changed each
+  of the picture QP, the scaling lists, lambda and the coefficient-bit
+  tables, and with ``+SWITCH_POLICY`` the policy,
+* shadow words were written, and commits made, while their stream had a
+  picture open,
+* both outputs were held by backpressure.
 
 The policy bit is left unchanged by default. The plusarg ``+SWITCH_POLICY``
 makes commits toggle it. The regression runs the test with it under the
