@@ -273,9 +273,9 @@ switch test reads, so a test fails when the probe is not bound, and every
 test fails when it measures no switch. Between two MB starts that are not
 next to an aborted picture, stage 2 must release exactly once, so a release
 that sticks high or repeats cannot shorten a gap. Starts next to an aborted
-picture are left out of that check, because the interface does not say how
-stage 2 disposes of a dropped MB, and two releases between starts were seen
-there. In runs of ``switch`` cut to 12 pictures, a copy of the probe whose
+picture are left out of that check, because an MB dropped by an abort also
+releases stage 2 (microarchitecture, Switch bubbles section), and two
+releases between starts were seen there. In runs of ``switch`` cut to 12 pictures, a copy of the probe whose
 release input was tied high and a file list without the probe both made the
 test fail.
 
