@@ -310,7 +310,8 @@ requirements name for it:
   tables, and with ``+SWITCH_POLICY`` the policy,
 * shadow words were written, and commits made, while their stream had a
   picture open,
-* both outputs were held by backpressure.
+* both outputs were held by backpressure,
+* a switch into every one of the eight streams was measured.
 
 The policy bit is left unchanged by default. The plusarg ``+SWITCH_POLICY``
 makes commits toggle it. The regression runs the test with it under the

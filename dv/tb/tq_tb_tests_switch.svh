@@ -114,6 +114,7 @@ class tq_switch_tests extends tq_tests;
   int aborts_taken;
   int abort_delay_worst;
   longint held[2];  // output cycles with TVALID high and TREADY low, record and pixel
+  int switches_into[8];  // measured switches by new stream
   bit [127:0] headers[2][$];  // record, pixel
   longint header_cycles[2][$];
 
@@ -633,6 +634,7 @@ class tq_switch_tests extends tq_tests;
       one_release(starts[k-1], s);
       if (prev.stream != entering.stream || entering.commit) begin
         switches.add(s);
+        switches_into[entering.stream]++;
         stage1_split(s);
       end else begin
         boundaries.add(s);
@@ -723,6 +725,9 @@ class tq_switch_tests extends tq_tests;
         writes_running, commits_open);
     $display("switch: outputs held by backpressure in %0d record and %0d pixel cycles", held[0],
              held[1]);
+    $display("switch: switches into streams 0 to 7: %0d %0d %0d %0d %0d %0d %0d %0d",
+             switches_into[0], switches_into[1], switches_into[2], switches_into[3],
+             switches_into[4], switches_into[5], switches_into[6], switches_into[7]);
 
     // the stimulus reached every case the switch test names
     tq_tb_report::check(aborts_taken == aborts, $sformatf(
@@ -734,6 +739,9 @@ class tq_switch_tests extends tq_tests;
                         ));
     tq_tb_report::check(held[0] > 0 && held[1] > 0, $sformatf(
                         "outputs held in %0d record and %0d pixel cycles", held[0], held[1]));
+    foreach (switches_into[stream])
+    tq_tb_report::check(switches_into[stream] > 0, $sformatf(
+                        "no switch into stream %0d measured", stream));
     foreach (required[i])
     tq_tb_report::check(times(required[i]) > 0, $sformatf("no commit changed %s", required[i]));
     if (policy_change)
