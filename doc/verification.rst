@@ -468,60 +468,72 @@ the slot.
 6.3 Results
 -----------
 
+The figures of this section were measured on RTL whose working-set fetch
+still reads one table word a cycle. The quad-wide fetch of the
+microarchitecture (Working set section, Table 5) is not yet built.
+
 Table 5 gives the figures that ``make switch`` printed for seeds 1 and 2
 of the regression list, under the full policy.
 
 Table 5. Switch bubbles.
 
-================================= ============ ======== ========
-Figure                            Limit        Seed 1   Seed 2
-================================= ============ ======== ========
-Switches measured                 at least 200 222      223
-Bubbles per switch, mean                       2.0      2.0
-Bubbles per switch, worst         40           2        2
-Starts after an aborted picture                12       10
-Starts with the source idle                    1        5
-Starts without a switch, worst                 2        2
-MB starts inside pictures, worst               2        2
-================================= ============ ======== ========
+================================= ============= ======== ========
+Figure                            Limit         Seed 1   Seed 2
+================================= ============= ======== ========
+Switches measured                 more than 200 222      223
+Bubbles per switch, mean                        2.0      2.0
+Bubbles per switch, worst         40            2        2
+Starts after an aborted picture                 12       10
+Starts with the source idle                     1        5
+Starts without a switch, worst                  2        2
+MB starts inside pictures, worst                2        2
+Aborts taken                      all planned   13 of 13 10 of 10
+ABORT write, cycles after its MB                10       9
+================================= ============= ======== ========
 
 Every stage-2 restart took 2 bubbles, at a switch as inside a picture. The
 starts with the source idle are those where firmware had not yet finished a
-commit when the source ran out of pictures. The
-first MB of a new picture began stage 1 at least 406 cycles before the
-release of the last MB of the previous one, so stage 1 never held stage 2
-back in these runs. ``switch_last_mb`` measured 2 bubbles in each of its
-switches.
+commit when the source ran out of pictures. The first MB of a new picture
+began stage 1 at least 404 cycles before the release of the last MB of the
+previous one, so stage 1 never held stage 2 back in these runs.
+``switch_last_mb`` measured 2 bubbles in each of its switches.
 
 Table 5a gives the same figures with the policy toggled by commits, as
 ``make test-one TEST=switch_policy`` printed them for seeds 1 and 2.
 
 Table 5a. Switch bubbles with the policy toggled.
 
-================================= ============ ======== ========
-Figure                            Limit        Seed 1   Seed 2
-================================= ============ ======== ========
-Switches measured                 at least 200 212      226
-Bubbles per switch, mean                       2.1      2.3
-Bubbles per switch, worst         40           17       61
-Starts after an aborted picture                17       15
-Starts with the source idle                    3        2
-Starts without a switch, worst                 3        2
-MB starts inside pictures, worst               115      77
-================================= ============ ======== ========
+================================= ============= ======== ========
+Figure                            Limit         Seed 1   Seed 2
+================================= ============= ======== ========
+Switches measured                 more than 200 210      225
+Bubbles per switch, mean                        2.6      2.2
+Bubbles per switch, worst         40            65       30
+Starts after an aborted picture                 19       15
+Starts with the source idle                     3        3
+Starts without a switch, worst                  13       2
+MB starts inside pictures, worst                67       65
+Aborts taken                      all planned   20 of 20 15 of 15
+ABORT write, cycles after its MB                10       9
+================================= ============= ======== ========
 
-Both seeds fail. Seed 2 exceeds the limit with a worst switch of 61 bubbles,
-60 of them waiting for the new MB's slot, which showed full 254 cycles after
-the MB's stage-1 start and 61 cycles after the release. Seed 1 stays within
-the limit, with a worst switch of 17 bubbles, but two of its aborts were not
-taken. The abort write queues on APB behind a whole shadow write, and in the
-pruned policy the rest of the picture can leave the engine before it
-completes. In an earlier run of the same seed, a print added to a scratch
-copy of the test showed these two writes completing 4,950 and 3,059 cycles
-after their MB was taken, while most other aborts completed within 11
-cycles. The cause was found by reading the testbench. The test is on the
-known-issues list for both reasons. The shortest lead of the new picture's
-first MB in stage 1 fell from 406 cycles in the full policy to 195 and 193.
+Seed 1 fails. Its worst switch took 65 bubbles, 64 of them waiting for the
+new MB's slot, which showed full 212 cycles after the MB's stage-1 start
+and 65 cycles after the release. Seed 2 passes, and its worst switch of 30
+bubbles is the same wait. Both come from the working-set fetch that Table
+5b measures, and their size depends on how short the last MB before the
+switch was. Issuing the aborts earlier changed the APB timing, and the
+worst case moved from seed 2 (61 bubbles) to seed 1. The test stays on the
+known-issues list.
+
+Every planned abort was taken, and every ABORT write completed within 10
+cycles of its MB being taken. The test used to issue each abort behind
+whatever shadow write was waiting for the bus. In seed 1 two aborts then
+completed 4,950 and 3,059 cycles after their MB was taken, by which time
+their pruned-policy picture had left the engine. The interface ignores an
+abort of a picture that is no longer open, so the engine was right and the
+test, which expects every planned abort to be taken, failed. The aborts now
+go ahead of the queued writes (Section 6.2).
 
 Table 5b gives the figures of ``switch_pruned`` as ``make test-one
 TEST=switch_pruned`` printed them.

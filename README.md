@@ -76,7 +76,7 @@ layout and equivalence tools is in `tools/` (see `tools/README.rst`).
 | `make perf` | cycles per MB in both policies |
 | `make ratio` | pruned-policy against full-policy total cost over the clips, from the records |
 | `make ratio-model` | the same totals from the model alone, for choosing thresholds |
-| `make switch` | the 200-switch test and its bubbles per switch |
+| `make switch` | the switch test, over 200 switches, and its bubbles per switch |
 | `make mutants` | every row of `dv/mutants/mutants.tsv`, each deliberate test bug on its own copy of the RTL |
 | `make formal` | the SymbiYosys proofs of `dv/formal` |
 | `make coverage` | line and branch coverage of `rtl/core` from the Verilator runs, and the test plan's cover points |
@@ -106,8 +106,9 @@ between records with no backpressure and no input gaps.
 | Worst stage-2 MB, pruned policy | 600 | 474 | `make perf` (PERF_MAX) |
 | Pruned-policy total cost against full policy, 6 clips, I and P, QP 22, 30, 38 | at most 1.03 | 1.0290, with 39.7 against 139.9 RD evaluations per MB | `make ratio` |
 | Input bubbles per stream or configuration switch, full policy | at most 40, over 200 switches | worst 2, mean 2.0, over 222 and 223 switches | `make switch` |
-| Input bubbles per switch, policy toggled by commits | at most 40 | worst 17 and 61, mean 2.1 and 2.3, over 212 and 226 switches | `make test-one TEST=switch_policy` |
-| Input bubbles per switch, pruned policy after a flat last MB | at most 40 | worst 129 and 130, mean 122.5, over 63 switches each | `make test-one TEST=switch_pruned` |
+| Input bubbles per switch, policy toggled by commits | at most 40, over 200 switches | worst 65 and 30, mean 2.6 and 2.2, over 210 and 225 switches | `make test-one TEST=switch_policy` |
+| Input bubbles per switch, pruned policy after a flat last MB | at most 40 | worst 129 and 130, mean 122.5 and 122.4, over 63 switches each | `make test-one TEST=switch_pruned` |
+| Input bubbles per switch on the last MB with an output stalled, 64 pixels wide | at most 40 | 2 in each of the three switches of both seeds | `make test-one TEST=switch_last_mb` |
 | Clock, ASAP7 RVT slow corner, 1.876 ns, whole design | met | missed by 90 ps in synthesis's layout estimate | `make synth` |
 | Cells and area, whole design | none | 643,618 cells (165,823 flops), 113,831 um2 with 24 one-port macros | `make synth` |
 | Layout of six units at 1.876 ns, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | met on all six; worst WC setup +55.7 ps, worst BC hold +3.8 ps | `make pnr` |
@@ -168,8 +169,7 @@ margin is small (1.0290 against 1.03), and other content may land above it.
 | Clock missed in synthesis | The whole-design layout estimate misses 1.876 ns by 90 ps, on the stage-7 add and range check of the inverse transform in the inter path's TQR loop (`sum_p6` to `fits_p7`) and the issue path from tq_cost into its TQR loop (-54 ps). The ideal-clock worst path before repair is -317 ps, from the inverse transform's output into the inter SSD's squaring stage. Earlier runs of the same flow gave +6 ps and +3 ps. The paths are not yet fixed in the RTL. |
 | tq_pool, tq_cost and tq_inter not laid out | tq_pool's one attempt stopped at hold repair behind its clock tree, because its port delays count from the clock source while its tree is about 420 ps deep; a virtual clock that follows the tree is the likely fix. tq_cost and tq_inter were not run, although the tq_tqr that is most of each was. The whole design was not laid out. |
 | Sign-off runs not done | KLayout DRC, LVS, an equivalence check of the whole-design netlist and gate-level runs with timing were not run. The gate-level runs are zero-delay. |
-| Switch bubbles over the limit in the pruned policy | A stage-1 MB fetches about 203 table words one at a time, 212 cycles from its stage-1 start and about 256 when firmware writes table RAM during the fetch. A flat last MB whose I4 chain stops after block 0 leaves stage 2 after 131 cycles, so stage 2 waits. `switch_pruned` measured up to 130 bubbles per switch and `switch_policy` seed 2 up to 61, against 40. The same wait appears inside pictures after a flat MB (up to 104 cycles). A wider table RAM read or a fetch that skips unchanged tables is the planned fix; it is not built. |
-| Aborts late in `switch_policy` | In seed 1 two abort writes wait on APB behind a shadow write and complete after the pruned-policy picture has left the engine, so the test sees them not taken. The testbench, not the engine, is at fault. |
+| Switch bubbles over the limit in the pruned policy | A stage-1 MB fetches about 203 table words one at a time, 212 cycles from its stage-1 start and about 256 when firmware writes table RAM during the fetch. A flat last MB whose I4 chain stops after block 0 leaves stage 2 after 131 cycles, so stage 2 waits. `switch_pruned` measured up to 130 bubbles per switch and `switch_policy` seed 1 up to 65, against 40. The same wait appears inside pictures after a flat MB (up to 104 cycles). The quad-wide fetch that the microarchitecture now specifies (Working set section) is the planned fix. It is not yet in the RTL, and these figures were measured without it. |
 | Cost-ratio margin | The pruned policy is within 3% on the test clips only with the recommended thresholds, which were chosen on those clips. With the neighbor-mode exit on, no setting came within 3%. |
 | Waived deliberate test bugs | m14 (the marker count at which descriptors are held, which the specification does not fix) and m22 (a reset value that every launch overwrites before it is read, which the equivalence checker cannot prove because it compares next-state logic under reset). |
 | Framing errors in I pictures | A group with wrong framing bound to an MB of an I picture gives the record flag IGNORED instead of NOCAND and does not set CAND_FRAMING (`cand_framing_i`). |
