@@ -505,7 +505,35 @@ Table 5a gives the same figures with the policy toggled by commits, as
 
 Table 5a. Switch bubbles with the policy toggled.
 
-================================= ============= ======== =
+================================= ============= ======== ========
+Figure                            Limit         Seed 1   Seed 2
+================================= ============= ======== ========
+Switches measured                 more than 200 211      225
+Bubbles per switch, mean                        2.0      2.0
+Bubbles per switch, worst         40            2        2
+Starts after an aborted picture                 20       15
+Starts with the source idle                     2        3
+Starts without a switch, worst                  2        2
+MB starts inside pictures, worst                2        2
+Aborts taken                      all planned   20 of 20 15 of 15
+ABORT write, cycles after its MB                10       9
+================================= ============= ======== ========
+
+Both seeds pass, and stage 2 never waited for a new MB's slot after a
+release. The shortest lead of the new picture's first MB in stage 1 fell
+from 404 cycles in the full policy to 147 and 182, which the quad-wide
+working-set fetch still covers.
+
+Every planned abort was taken, and every ABORT write completed within 10
+cycles of its MB being taken. The test used to issue each abort behind
+whatever shadow write was waiting for the bus. In seed 1 two aborts then
+completed 4,950 and 3,059 cycles after their MB was taken, by which time
+their pruned-policy picture had left the engine. The interface ignores an
+abort of a picture that is no longer open, so the engine was right and the
+test, which expects every planned abort to be taken, failed. The aborts now
+go ahead of the queued writes (Section 6.2). With the fetch that read one
+word a cycle, the same fix left seed 1 failing on a switch of 65 bubbles.
+
 Table 5b gives the figures of ``switch_pruned`` as ``make test-one
 TEST=switch_pruned`` printed them.
 

@@ -111,7 +111,7 @@ and cover task and the tq_regs_dq proof were run again, and they passed.
 | Worst stage-2 MB, pruned policy | 600 | 474 | `make perf` (PERF_MAX) |
 | Pruned-policy total cost against full policy, 6 clips, I and P, QP 22, 30, 38 | at most 1.03 | 1.0290, with 39.7 against 139.9 RD evaluations per MB | `make ratio` |
 | Input bubbles per stream or configuration switch, full policy | at most 40, over 200 switches | worst 2, mean 2.0, over 222 and 224 switches | `make switch` |
-| Input bubbles per switch, policy toggled by commits | at most 40 | worst 2, mean 2.0, over 213 and 226 switches | `make test-one TEST=switch_policy` |
+| Input bubbles per switch, policy toggled by commits | at most 40, over 200 switches | worst 2, mean 2.0, over 211 and 225 switches | `make test-one TEST=switch_policy` |
 | Input bubbles per switch, pruned policy after a flat last MB | at most 40 | worst 2, mean 2.0, over 63 switches each | `make test-one TEST=switch_pruned` |
 | Input bubbles per switch on the last MB with an output stalled, 64 pixels wide | at most 40 | 2 in each of the three switches of both seeds | `make test-one TEST=switch_last_mb` |
 | Clock, ASAP7 RVT slow corner, 1.876 ns, whole design | met | missed by 90 ps in synthesis's layout estimate | `make synth` |
