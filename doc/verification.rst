@@ -499,7 +499,28 @@ of the regression list, under the full policy.
 
 Table 5. Switch bubbles.
 
-================================= ============= ======== =
+================================= ============= ======== ========
+Figure                            Limit         Seed 1   Seed 2
+================================= ============= ======== ========
+Switches measured                 more than 200 222      223
+Bubbles per switch, mean                        2.0      2.0
+Bubbles per switch, worst         40            2        2
+Starts after an aborted picture                 12       10
+Starts with the source idle                     1        5
+Starts without a switch, worst                  2        2
+MB starts inside pictures, worst                2        2
+Aborts taken                      all planned   13 of 13 10 of 10
+ABORT write, cycles after its MB                9        9
+================================= ============= ======== ========
+
+Every stage-2 restart took 2 bubbles, at a switch as inside a picture. The
+starts with the source idle are those where firmware had not yet finished a
+commit when the source ran out of pictures. The first MB of a new picture
+began stage 1 at least 404 cycles before the release of the last MB of the
+previous one, so stage 1 never held stage 2 back in these runs.
+``switch_last_mb`` measured 2 bubbles in each of its three switches in both
+seeds.
+
 Table 5a gives the same figures with the policy toggled by commits, as
 ``make test-one TEST=switch_policy`` printed them for seeds 1 and 2.
 

@@ -110,7 +110,7 @@ and cover task and the tq_regs_dq proof were run again, and they passed.
 | Cycles per MB, pruned policy, I and P pictures | 600 | 456 (I), 457 (P, four candidates) | `make perf` (`perf_pruned` seeds 1 and 2) |
 | Worst stage-2 MB, pruned policy | 600 | 474 | `make perf` (PERF_MAX) |
 | Pruned-policy total cost against full policy, 6 clips, I and P, QP 22, 30, 38 | at most 1.03 | 1.0290, with 39.7 against 139.9 RD evaluations per MB | `make ratio` |
-| Input bubbles per stream or configuration switch, full policy | at most 40, over 200 switches | worst 2, mean 2.0, over 222 and 224 switches | `make switch` |
+| Input bubbles per stream or configuration switch, full policy | at most 40, over 200 switches | worst 2, mean 2.0, over 222 and 223 switches | `make switch` |
 | Input bubbles per switch, policy toggled by commits | at most 40, over 200 switches | worst 2, mean 2.0, over 211 and 225 switches | `make test-one TEST=switch_policy` |
 | Input bubbles per switch, pruned policy after a flat last MB | at most 40 | worst 2, mean 2.0, over 63 switches each | `make test-one TEST=switch_pruned` |
 | Input bubbles per switch on the last MB with an output stalled, 64 pixels wide | at most 40 | 2 in each of the three switches of both seeds | `make test-one TEST=switch_last_mb` |
