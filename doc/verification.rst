@@ -560,18 +560,18 @@ TEST=switch_pruned`` printed them.
 
 Table 5b. Switch bubbles after a flat last MB, pruned policy.
 
-======================================= ===== ======== ========
-Figure                                  Limit Seed 1   Seed 2
-======================================= ===== ======== ========
-Switches measured                             63       63
-Bubbles per switch, mean                      2.0      2.0
-Bubbles per switch, worst               40    2        2
-Stage 2 of the last old MB, mean              131.0    131.0
-Switches where stage 2 waited for a slot      0        0
-Table writes during first-MB fills            1,132    1,135
-MB starts after a flat MB, worst              2        2
-MB starts after a noisy MB, worst             2        2
-======================================= ===== ======== ========
+========================================= ===== ======== ========
+Figure                                    Limit Seed 1   Seed 2
+========================================= ===== ======== ========
+Switches measured                               63       63
+Bubbles per switch, mean                        2.0      2.0
+Bubbles per switch, worst                 40    2        2
+Stage 2 of the last old MB, mean                131.0    131.0
+Switches where stage 2 waited for a slot        0        0
+Table writes during first-MB fills              1,132    1,135
+MB starts after a flat MB, worst                2        2
+MB starts after a noisy MB, worst               2        2
+========================================= ===== ======== ========
 
 The first MB of a new picture starts stage 1 three cycles after its
 descriptor is accepted, two cycles after the last MB of the old picture
