@@ -143,7 +143,7 @@ malformed           every malformed source kind, then a clean picture
 tables_random       random tables whose rate sums saturate
 perf                cycles per MB, full policy, I and P pictures
 perf_p              cycles per MB with four motion-estimator candidates
-switch              200 and more stream and configuration switches under
+switch              more than 200 stream and configuration switches under
                     backpressure, with their input bubbles (Section 6)
 switch_last_mb      a commit and a stream switch on the last MB, 64 wide,
                     with the record, the pixel and both outputs stalled
@@ -501,10 +501,15 @@ the algorithm chapter). The target of record remains ``make ratio``.
 Switch bubbles are counted as the microarchitecture defines them (Switch
 bubbles section). The probe ``tq_switch_mon`` is bound into ``tq_top`` and
 only observes. At every ``cost_mb_start`` it records the cycle, the MB's
-stream, tag and position from the working set, and the cycle of the last
-``cost_s2_release`` before it. At the source port it sees the picture starts
-and the last cycle in which TVALID was low. The bubbles of a start are the
-cycles strictly between that release and the start.
+stream, tag and position from the working set, the cycle of the last
+``cost_s2_release`` before it and the number of releases so far. At the
+source port it sees the picture starts and the last cycle in which TVALID
+was low. The bubbles of a start are the cycles strictly between that
+release and the start. The candidate input is not watched. Its driver has
+no gaps in these tests, so its TVALID is low only once every group sent has
+been taken, which never holds stage 1 back. In ``switch_last_mb`` seed 2,
+where only two pictures are queued, the candidate input had taken every
+group of the second picture before its first MB reached stage 2.
 
 A picture start is a switch when its stream differs from that of the
 previous picture or when it takes a commit. The test checks the generation
@@ -512,10 +517,21 @@ of every picture start against its plan, so a start counted as a commit has
 taken exactly one. A start is left out of the figures, and printed, when the
 previous picture was aborted, because the discarded rest of that picture
 holds the source input, or when source TVALID was low in any cycle from the
-stage-2 start of the MB before it. The test fails when fewer than 200
-switches are measured or when one takes more than 40 bubbles. Picture
-starts that are no switch and MB starts inside pictures are printed for
-comparison.
+stage-2 start of the MB before it. The test fails when 200 or fewer
+switches are measured or when one takes more than 40 bubbles.
+Picture starts that are no switch and MB starts inside pictures are printed
+for comparison.
+
+The measurement cannot pass by default. The probe sets a flag that every
+switch test reads, so a test fails when the probe is not bound, and every
+test fails when it measures no switch. Between two MB starts that are not
+next to an aborted picture, stage 2 must release exactly once, so a release
+that sticks high or repeats cannot shorten a gap. Starts next to an aborted
+picture are left out of that check, because an MB dropped by an abort also
+releases stage 2 (microarchitecture, Switch bubbles section), and two
+releases between starts were seen there. In runs of ``switch`` cut to 12 pictures, a copy of the probe whose
+release input was tied high and a file list without the probe both made the
+test fail.
 
 6.2 Stimulus
 ------------
@@ -529,12 +545,27 @@ lists with their multipliers, lambda, the coefficient-bit tables, the
 rounding and the mode bits, and often the picture size and type. Firmware
 writes only the shadow words that differ from the bank's image while the
 stream's pictures run, and commits once the stream's previous picture has
-started. About one picture in twenty is aborted after one MB or more. For
-every picture, each output draws a TREADY chance between 20 and 100 percent
-(from 5 percent with ``+READY_MIN=5`` in seed 2) and stalls of up to 400
-cycles. The source and candidate inputs have no gaps, and at most
-three pictures wait at the source ahead of the one entering. Scoreboarding
-and the one-generation-per-picture check stay on.
+started. About one picture in twenty is aborted after one MB or more and
+before its last two MBs are taken. The ABORT write goes ahead of any shadow
+write that waits for the bus, as firmware would issue it, so it completes
+within a few cycles while the picture is still open. For every picture,
+each output draws a TREADY chance between 20 and 100 percent (from 5
+percent with ``+READY_MIN=5`` in seed 2) and stalls of up to 400 cycles.
+The source and candidate inputs have no gaps, and at most three pictures
+wait at the source ahead of the one entering. Scoreboarding and the
+one-generation-per-picture check stay on.
+
+The test also fails unless its stimulus reached the cases that the
+requirements name for it:
+
+* every planned abort was taken,
+* counted from the words firmware writes, at least one commit changed each
+  of the picture QP, the scaling lists, lambda and the coefficient-bit
+  tables, and with ``+SWITCH_POLICY`` the policy,
+* shadow words were written, and commits made, while their stream had a
+  picture open,
+* both outputs were held by backpressure,
+* a switch into every one of the eight streams was measured.
 
 The policy bit is left unchanged by default. The plusarg ``+SWITCH_POLICY``
 makes commits toggle it. The regression runs the test with it under the
@@ -584,72 +615,79 @@ of the regression list, under the full policy.
 
 Table 5. Switch bubbles.
 
-================================= ============ ======== ========
-Figure                            Limit        Seed 1   Seed 2
-================================= ============ ======== ========
-Switches measured                 at least 200 222      224
-Bubbles per switch, mean                       2.0      2.0
-Bubbles per switch, worst         40           2        2
-Starts after an aborted picture                12       10
-Starts with the source idle                    1        5
-Starts without a switch, worst                 2        2
-MB starts inside pictures, worst               2        2
-================================= ============ ======== ========
+================================= ============= ======== ========
+Figure                            Limit         Seed 1   Seed 2
+================================= ============= ======== ========
+Switches measured                 more than 200 222      223
+Bubbles per switch, mean                        2.0      2.0
+Bubbles per switch, worst         40            2        2
+Starts after an aborted picture                 12       10
+Starts with the source idle                     1        5
+Starts without a switch, worst                  2        2
+MB starts inside pictures, worst                2        2
+Aborts taken                      all planned   13 of 13 10 of 10
+ABORT write, cycles after its MB                9        9
+================================= ============= ======== ========
 
 Every stage-2 restart took 2 bubbles, at a switch as inside a picture. The
 starts with the source idle are those where firmware had not yet finished a
-commit when the source ran out of pictures. The
-first MB of a new picture began stage 1 at least 404 cycles before the
-release of the last MB of the previous one, so stage 1 never held stage 2
-back in these runs. ``switch_last_mb`` measured 2 bubbles in each of its
-switches.
+commit when the source ran out of pictures. The first MB of a new picture
+began stage 1 at least 404 cycles before the release of the last MB of the
+previous one, so stage 1 never held stage 2 back in these runs.
+``switch_last_mb`` measured 2 bubbles in each of its three switches in both
+seeds.
 
 Table 5a gives the same figures with the policy toggled by commits, as
 ``make test-one TEST=switch_policy`` printed them for seeds 1 and 2.
 
 Table 5a. Switch bubbles with the policy toggled.
 
-================================= ============ ======== ========
-Figure                            Limit        Seed 1   Seed 2
-================================= ============ ======== ========
-Switches measured                 at least 200 213      226
-Bubbles per switch, mean                       2.0      2.0
-Bubbles per switch, worst         40           2        2
-Starts after an aborted picture                17       15
-Starts with the source idle                    3        2
-Starts without a switch, worst                 2        2
-MB starts inside pictures, worst               2        2
-================================= ============ ======== ========
+================================= ============= ======== ========
+Figure                            Limit         Seed 1   Seed 2
+================================= ============= ======== ========
+Switches measured                 more than 200 211      225
+Bubbles per switch, mean                        2.0      2.0
+Bubbles per switch, worst         40            2        2
+Starts after an aborted picture                 20       15
+Starts with the source idle                     2        3
+Starts without a switch, worst                  2        2
+MB starts inside pictures, worst                2        2
+Aborts taken                      all planned   20 of 20 15 of 15
+ABORT write, cycles after its MB                10       9
+================================= ============= ======== ========
 
-Both seeds meet the limit, and stage 2 never waited for a new MB's slot
-after a release. Seed 2 passes. Seed 1 still fails, because two of its
-aborts were not taken. The abort write queues on APB behind a whole shadow
-write, and in the pruned policy the rest of the picture can leave the engine
-before it completes. In an earlier run of the same seed, a print added to a
-scratch copy of the test showed these two writes completing 4,950 and 3,059
-cycles after their MB was taken, while most other aborts completed within 11
-cycles. The cause was found by reading the testbench. The test stays on the
-known-issues list for this reason alone. The shortest lead of the new
-picture's first MB in stage 1 fell from 404 cycles in the full policy to 195
-and 164.
+Both seeds pass, and stage 2 never waited for a new MB's slot after a
+release. The shortest lead of the new picture's first MB in stage 1 fell
+from 404 cycles in the full policy to 147 and 182, which the quad-wide
+working-set fetch still covers.
+
+Every planned abort was taken, and every ABORT write completed within 10
+cycles of its MB being taken. The test used to issue each abort behind
+whatever shadow write was waiting for the bus. In seed 1 two aborts then
+completed 4,950 and 3,059 cycles after their MB was taken, by which time
+their pruned-policy picture had left the engine. The interface ignores an
+abort of a picture that is no longer open, so the engine was right and the
+test, which expects every planned abort to be taken, failed. The aborts now
+go ahead of the queued writes (Section 6.2). With the fetch that read one
+word a cycle, the same fix left seed 1 failing on a switch of 65 bubbles.
 
 Table 5b gives the figures of ``switch_pruned`` as ``make test-one
 TEST=switch_pruned`` printed them.
 
 Table 5b. Switch bubbles after a flat last MB, pruned policy.
 
-======================================= ===== ======== ========
-Figure                                  Limit Seed 1   Seed 2
-======================================= ===== ======== ========
-Switches measured                             63       63
-Bubbles per switch, mean                      2.0      2.0
-Bubbles per switch, worst               40    2        2
-Stage 2 of the last old MB, mean              131.0    131.0
-Switches where stage 2 waited for a slot      0        0
-Table writes during first-MB fills            1,132    1,135
-MB starts after a flat MB, worst              2        2
-MB starts after a noisy MB, worst             2        2
-======================================= ===== ======== ========
+========================================= ===== ======== ========
+Figure                                    Limit Seed 1   Seed 2
+========================================= ===== ======== ========
+Switches measured                               63       63
+Bubbles per switch, mean                        2.0      2.0
+Bubbles per switch, worst                 40    2        2
+Stage 2 of the last old MB, mean                131.0    131.0
+Switches where stage 2 waited for a slot        0        0
+Table writes during first-MB fills              1,132    1,135
+MB starts after a flat MB, worst                2        2
+MB starts after a noisy MB, worst               2        2
+========================================= ===== ======== ========
 
 The first MB of a new picture starts stage 1 three cycles after its
 descriptor is accepted, two cycles after the last MB of the old picture

@@ -76,7 +76,7 @@ layout and equivalence tools is in `tools/` (see `tools/README.rst`).
 | `make perf` | cycles per MB in both policies |
 | `make ratio` | pruned-policy against full-policy total cost over the clips, from the records |
 | `make ratio-model` | the same totals from the model alone, for choosing thresholds |
-| `make switch` | the 200-switch test and its bubbles per switch |
+| `make switch` | the switch test, over 200 switches, and its bubbles per switch |
 | `make mutants` | every row of `dv/mutants/mutants.tsv`, each deliberate test bug on its own copy of the RTL |
 | `make formal` | the SymbiYosys proofs of `dv/formal` |
 | `make coverage` | line and branch coverage of `rtl/core` from the Verilator runs, and the test plan's cover points |
@@ -110,9 +110,10 @@ and cover task and the tq_regs_dq proof were run again, and they passed.
 | Cycles per MB, pruned policy, I and P pictures | 600 | 456 (I), 457 (P, four candidates) | `make perf` (`perf_pruned` seeds 1 and 2) |
 | Worst stage-2 MB, pruned policy | 600 | 474 | `make perf` (PERF_MAX) |
 | Pruned-policy total cost against full policy, 6 clips, I and P, QP 22, 30, 38 | at most 1.03 | 1.0290, with 39.7 against 139.9 RD evaluations per MB | `make ratio` |
-| Input bubbles per stream or configuration switch, full policy | at most 40, over 200 switches | worst 2, mean 2.0, over 222 and 224 switches | `make switch` |
-| Input bubbles per switch, policy toggled by commits | at most 40 | worst 2, mean 2.0, over 213 and 226 switches | `make test-one TEST=switch_policy` |
+| Input bubbles per stream or configuration switch, full policy | at most 40, over 200 switches | worst 2, mean 2.0, over 222 and 223 switches | `make switch` |
+| Input bubbles per switch, policy toggled by commits | at most 40, over 200 switches | worst 2, mean 2.0, over 211 and 225 switches | `make test-one TEST=switch_policy` |
 | Input bubbles per switch, pruned policy after a flat last MB | at most 40 | worst 2, mean 2.0, over 63 switches each | `make test-one TEST=switch_pruned` |
+| Input bubbles per switch on the last MB with an output stalled, 64 pixels wide | at most 40 | 2 in each of the three switches of both seeds | `make test-one TEST=switch_last_mb` |
 | Clock, ASAP7 RVT slow corner, 1.876 ns, whole design | met | missed by 79 ps in synthesis's layout estimate | `make synth` |
 | Cells and area, whole design | none | 646,301 cells (166,544 flops), 114,273 um2 with 24 one-port macros | `make synth` |
 | Layout of nine units at 1.876 ns, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | met on all nine; worst WC setup +21.4 ps (tq_cost, with the earlier port delays), worst BC hold +5.0 ps (tq_inter) | `make pnr`, run unit by unit |
@@ -219,7 +220,6 @@ margin is small (1.0290 against 1.03), and other content may land above it.
 | Port reference register | The port delays count from the first register that the timer lists. The units have no clock gate, so every register sits at a leaf of one balanced tree (7.8 ps of skew in tq_pool), but a register behind a gate would make every port of its unit late by the gate's delay. |
 | Sign-off runs not done | KLayout's DRC did not finish on any unit, because the deck's latch-up rule ran for over 80 minutes on tq_ipred without finishing (`make pnr-drc`). LVS cannot run for ASAP7 with the installed tools, because neither the stock flow nor the kit has an LVS deck for KLayout, Magic or Netgen. The equivalence check of the routed tq_regs netlist with the four-lane table RAM (`make eq UNIT=tq_regs`) was stopped after 25 minutes without an answer, so it counts as failed until it is run to its end. An equivalence check of the whole-design netlist and gate-level runs with timing were not run. The gate-level runs are zero-delay. |
 | Blind spots of the DRC deck | The deck cannot see inside the RAM macros, which are abstracts, or the unit's pins on datatype 251, and on test shapes it missed 10 nm gaps between 18 nm wires on M1, M2 and M3 while it flagged them on M4 and M5. |
-| Aborts late in `switch_policy` | In seed 1 two abort writes wait on APB behind a shadow write and complete after the pruned-policy picture has left the engine, so the test sees them not taken. The testbench, not the engine, is at fault. |
 | Cost-ratio margin | The pruned policy is within 3% on the test clips only with the recommended thresholds, which were chosen on those clips. With the neighbor-mode exit on, no setting came within 3%. |
 | Waived deliberate test bugs | m14 (the marker count at which descriptors are held, which the specification does not fix) and m46 (a reset value that every launch overwrites before it is read, which the equivalence checker cannot prove because it compares next-state logic under reset). |
 | Framing errors in I pictures | A group with wrong framing bound to an MB of an I picture gives the record flag IGNORED instead of NOCAND and does not set CAND_FRAMING (`cand_framing_i`). |
