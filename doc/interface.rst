@@ -197,9 +197,12 @@ Stage 1 pairs each group with its MB by stream, picture tag and position:
 
 A bound group whose count disagrees with its TLAST, or whose length is wrong,
 is skipped to its TLAST. Its MB is decided intra-only and ``CAND_FRAMING`` is
-set. A header with count 0 but without TLAST is a framing error too.
-Candidates in a group of an I picture are consumed and ignored, and
-``CAND_IGNORED`` is set; an empty group in an I picture sets nothing. The
+set. A header with count 0 but without TLAST is a framing error too, and so
+is a count above 4. The framing is checked in I and P pictures alike. The
+candidates of a well-framed group in an I picture are consumed and ignored,
+and ``CAND_IGNORED`` is set. A group of an I picture with wrong framing gives
+NOCAND and ``CAND_FRAMING`` like one of a P picture, and sets neither IGNORED
+nor ``CAND_IGNORED``. An empty group in an I picture sets nothing. The
 group of an MB that is dropped is consumed and discarded as soon as it
 reaches the head of the input. The record flags of Table 6 show each case,
 and ``cand_count`` is the number of candidates bound in a P picture (0 with

@@ -313,6 +313,9 @@ module tq_pre_cand_chk (
     input logic         cand_head_last,
     input logic         cand_skid_valid,
     input logic         body_pred,
+    input logic         mb_ptype,
+    input logic         ev_ignored,
+    input logic         ev_framing,
     input logic [  6:0] cand_addr_q,
     input logic         fill_slot,
     input logic         s2_slot,
@@ -340,6 +343,18 @@ module tq_pre_cand_chk (
   assert property (@(posedge clk) disable iff (!rst_n) body_pred |-> cand_addr_q < 7'd96)
   else $error("candidate beat past the buffer");
 
+  // I-picture groups are checked for framing but never stored
+  a_cand_i_not_stored :
+  assert property (@(posedge clk) disable iff (!rst_n) body_pred |-> mb_ptype)
+  else $error("candidate beat of an I-picture MB written to the buffer");
+
+  a_cand_ignored_i_only :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_ignored |-> !mb_ptype)
+  else $error("CAND_IGNORED for an MB of a P picture");
+
+  c_cand_framing_i :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_framing && !mb_ptype);
+
   // A write to the RAM of the stage-2 slot would silently drop the read that meets it
   a_cand_read_not_blocked :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -366,6 +381,9 @@ bind tq_pre_cand tq_pre_cand_chk u_tq_pre_cand_chk (
     .cand_head_last (cand_head_last),
     .cand_skid_valid(cand_skid_valid),
     .body_pred      (body_pred),
+    .mb_ptype       (mb_ptype),
+    .ev_ignored     (ev_ignored),
+    .ev_framing     (ev_framing),
     .cand_addr_q    (cand_addr_q),
     .fill_slot      (fill_slot),
     .s2_slot        (s2_slot),

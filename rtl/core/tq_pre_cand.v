@@ -192,21 +192,23 @@ module tq_pre_cand (
   wire head_missing = at_head & ~group_names_mb & ~group_stale;
 
   // Bound header outcomes, none for a dropped MB whose group is only discarded
-  wire bind_p = head_bind & mb_started & mb_ptype;
-  wire bind_i = head_bind & mb_started & ~mb_ptype;
+  wire bind_mb = head_bind & mb_started;
   wire missing = head_missing & mb_started;
   wire bind_empty = (group_count == 3'd0) & cand_head_last;
-  wire bind_body = bind_p & (group_count != 3'd0) & (group_count <= MAX_CANDS) & ~cand_head_last;
-  wire bind_bad_p = bind_p & ~bind_body & ~bind_empty;
-  wire bind_ignored = bind_i & ~bind_empty;
+  wire bind_body = bind_mb & (group_count != 3'd0) & (group_count <= MAX_CANDS) & ~cand_head_last;
+  wire bind_bad = bind_mb & ~bind_body & ~bind_empty;
 
   // Candidate body
+  // An I-picture group is walked beat by beat like a P group, so that its framing is checked,
+  // but nothing of it is stored.
   wire body_take = (cand_state_q == CAND_BODY) & cand_head_valid;
-  wire body_pred = body_take & (cand_beat_q != 5'd0);
+  wire body_store = body_take & mb_ptype;
+  wire body_pred = body_store & (cand_beat_q != 5'd0);
   wire body_end = (cand_idx_q == cand_count_q[1:0] - 2'd1) & (cand_beat_q == LAST_PRED);
   wire body_early = body_take & cand_head_last & ~body_end;
   wire body_unclosed = body_take & ~cand_head_last & body_end;
   wire body_done = body_take & cand_head_last & body_end;
+  wire body_ignored = body_done & ~mb_ptype;
 
   wire skip_take = cand_head_valid & ((cand_state_q == CAND_STALE) | (cand_state_q == CAND_FLUSH) |
       (cand_state_q == CAND_DISCARD));
@@ -215,12 +217,12 @@ module tq_pre_cand (
       (cand_state_q == CAND_BODY) | (cand_state_q == CAND_STALE) |
       (cand_state_q == CAND_FLUSH) | (cand_state_q == CAND_DISCARD));
 
-  wire framing = bind_bad_p | body_early | body_unclosed;
+  wire framing = bind_bad | body_early | body_unclosed;
 
   assign cand_idle  = (cand_state_q == CAND_IDLE) & ~cand_need_q;
   assign cand_ncand = ncand_q;
   assign cand_flags = flags_q;
-  assign ev_ignored = bind_ignored;
+  assign ev_ignored = body_ignored;
   assign ev_missing = missing;
   assign ev_framing = framing;
 
@@ -273,11 +275,8 @@ module tq_pre_cand (
             end else begin
               cand_state_q <= cand_head_last ? CAND_IDLE : CAND_FLUSH;
             end
-            if (bind_bad_p) begin
+            if (bind_bad) begin
               flags_q[TQ_FLAG_NOCAND] <= 1'b1;
-            end
-            if (bind_ignored) begin
-              flags_q[TQ_FLAG_IGNORED] <= 1'b1;
             end
           end
         end
@@ -293,8 +292,9 @@ module tq_pre_cand (
               cand_beat_q <= cand_beat_q + 5'd1;
             end
             if (body_done) begin
-              cand_state_q <= CAND_IDLE;
-              ncand_q <= cand_count_q;
+              cand_state_q             <= CAND_IDLE;
+              ncand_q                  <= mb_ptype ? cand_count_q : 3'd0;
+              flags_q[TQ_FLAG_IGNORED] <= ~mb_ptype;
             end else if (body_early) begin
               cand_state_q            <= CAND_IDLE;
               flags_q[TQ_FLAG_NOCAND] <= 1'b1;
@@ -329,7 +329,7 @@ module tq_pre_cand (
   reg [HDR_W-1:0] hdr_q[0:2*TQ_MAX_CANDS-1];
 
   always @(posedge clk) begin
-    if (body_take & (cand_beat_q == 5'd0)) begin
+    if (body_store & (cand_beat_q == 5'd0)) begin
       hdr_q[{
         fill_slot, cand_idx_q
       }] <= {

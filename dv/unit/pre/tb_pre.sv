@@ -226,20 +226,23 @@ package tb_pre_pkg;
           if (same && gx == m.x && gy == m.y) begin
             if (!m.kept) begin
               // discarded
-            end else if (m.ptype && gc >= 1 && gc <= 4 && size == 1 + 25 * gc) begin
-              m.ncand = gc;
-              for (int c = 0; c < gc; c++) begin
-                m.hdr[c] = {groups[head].beat[1+25*c][127:16], groups[head].beat[1+25*c][1:0]};
-                for (int b = 0; b < 24; b++) m.pred[c][b] = groups[head].beat[1+25*c+1+b];
-              end
-            end else if (!(gc == 0 && size == 1)) begin
+            end else if (gc == 0 && size == 1) begin
+              // an empty group binds with no candidates and no flag
+            end else if (gc >= 1 && gc <= 4 && size == 1 + 25 * gc) begin
               if (m.ptype) begin
-                m.flags[0] = 1'b1;
-                ev_framing.push_back(m.stream);
+                m.ncand = gc;
+                for (int c = 0; c < gc; c++) begin
+                  m.hdr[c] = {groups[head].beat[1+25*c][127:16], groups[head].beat[1+25*c][1:0]};
+                  for (int b = 0; b < 24; b++) m.pred[c][b] = groups[head].beat[1+25*c+1+b];
+                end
               end else begin
                 m.flags[1] = 1'b1;
                 ev_ignored.push_back(m.stream);
               end
+            end else begin
+              // wrong framing, in I and P pictures alike
+              m.flags[0] = 1'b1;
+              ev_framing.push_back(m.stream);
             end
             head++;
             break;
