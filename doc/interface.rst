@@ -495,10 +495,19 @@ in the PERF registers.
 
 A malformed source packet (Section 4) raises the same abort internally for
 the picture that is entering, or for the packet's own picture when it is
-still open, and never sets ``ABORT_IGNORED``. A (0,0) descriptor that arrives
-while another picture is still entering aborts that picture and then starts
-its own. Whether such a misplaced MB, which is dropped, also sets
-``CAND_MISSING`` is not specified; the engine may set it.
+still open, and never sets ``ABORT_IGNORED``. A packet of the wrong length
+raises it when its last beat is taken. A misplaced descriptor raises it in
+the cycle the descriptor is accepted, and the abort is accepted in that
+cycle, so a picture that has entered completely is aborted by a stray MB of
+its own while any MB of it has not left both outputs. A (0,0) descriptor
+that arrives while another picture is still entering aborts that picture and
+then starts its own. Its abort is accepted in the cycle of that picture
+start, so the markers of the cut picture carry the generation from before the
+start, whether or not the start takes a commit. An internal abort that meets
+an ABORT write accepted in the same cycle is accepted one cycle later, and
+keeps the generation of the cycle in which it was raised. Whether a misplaced
+MB, which is dropped, also sets ``CAND_MISSING`` is not specified. The engine
+may set it.
 
 11 Errors
 =========

@@ -37,6 +37,10 @@ module tq_pre_chk (
     input logic         desc_aborted,
     input logic         desc_drop,
     input logic         desc_origin,
+    input logic         desc_bad,
+    input logic         cur_open,
+    input logic [  2:0] cur_stream_q,
+    input logic [  3:0] cur_tag_q,
     input logic         pre_s2_abort,
     input logic         inter_cand_rd,
     input logic         pre_ev_cand_ignored,
@@ -123,8 +127,25 @@ module tq_pre_chk (
   else $error("abort request changed before regs took it");
 
   a_abort_req_stops_source :
-  assert property (@(posedge clk) disable iff (!rst_n) pre_abort_valid |-> !s_src_tready)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pre_abort_valid && !regs_abort_ack |=> !s_src_tready)
   else $error("source beat taken while an abort request waits");
+
+  a_abort_req_with_desc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pre_abort_valid && s_src_tready |-> pre_desc_valid && (desc_bad || desc_origin && cur_open))
+  else $error("abort request raised with a source beat that is no misplaced descriptor");
+
+  // A misplaced descriptor, or a restart, aborts in the cycle it is taken
+  a_misplaced_aborts :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_desc_valid && desc_bad |-> pre_abort_valid)
+  else $error("misplaced descriptor taken without its abort request");
+
+  a_restart_aborts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pre_desc_valid && desc_origin && cur_open
+      |-> pre_abort_valid && pre_abort_stream == cur_stream_q && pre_abort_tag == cur_tag_q)
+  else $error("picture start inside a picture without the abort of that picture");
 
   a_aborted_not_queued :
   assert property (@(posedge clk) disable iff (!rst_n) desc_aborted |-> !pre_desc_valid)
@@ -146,6 +167,10 @@ module tq_pre_chk (
   cover property (@(posedge clk) disable iff (!rst_n) cost_s2_release && cost_s2_drop);
   c_req_waits :
   cover property (@(posedge clk) disable iff (!rst_n) pre_abort_valid && !regs_abort_ack);
+  c_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) pre_desc_valid && desc_origin && cur_open);
+  c_misplaced_open :
+  cover property (@(posedge clk) disable iff (!rst_n) pre_desc_valid && desc_bad && !cur_open);
 
   // ---------------------------------------------------------------------------
   // Slot ring
@@ -276,6 +301,10 @@ bind tq_pre tq_pre_chk u_tq_pre_chk (
     .desc_aborted        (desc_aborted),
     .desc_drop           (desc_drop),
     .desc_origin         (desc_origin),
+    .desc_bad            (desc_bad),
+    .cur_open            (cur_open),
+    .cur_stream_q        (cur_stream_q),
+    .cur_tag_q           (cur_tag_q),
     .pre_s2_abort        (pre_s2_abort),
     .inter_cand_rd       (inter_cand_rd),
     .pre_ev_cand_ignored (pre_ev_cand_ignored),

@@ -180,3 +180,59 @@ module tq_regs_chk (
 endmodule
 
 bind tq_regs tq_regs_chk u_tq_regs_chk (.*);
+
+// -----------------------------------------------------------------------------
+// Open pictures and abort requests
+// -----------------------------------------------------------------------------
+module tq_regs_pic_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 7:0] start_vec,
+    input logic [63:0] stream_gens,
+    input logic        pre_abort_valid,
+    input logic [ 2:0] pre_abort_stream,
+    input logic        regs_abort_ack,
+    input logic        abort_internal,
+    input logic        abort_accept,
+    input logic        regs_abort_valid,
+    input logic [ 7:0] regs_abort_gen
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // generation in force when the stage-1 request was raised
+  logic       waiting_q;
+  logic [7:0] raised_gen_q;
+  logic [7:0] request_gen;
+  logic [7:0] raised_gen;
+
+  assign request_gen = stream_gens[8*pre_abort_stream+:8];
+  assign raised_gen  = waiting_q ? raised_gen_q : request_gen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q    <= 1'b0;
+      raised_gen_q <= '0;
+    end else begin
+      waiting_q <= pre_abort_valid && !regs_abort_ack;
+      if (pre_abort_valid && !waiting_q) raised_gen_q <= request_gen;
+    end
+  end
+
+  // A restart's abort carries the generation from before the start it makes
+  a_internal_gen :
+  assert property (abort_internal && abort_accept |=> regs_abort_valid &&
+      regs_abort_gen == $past(raised_gen))
+  else $error("stage-1 abort with generation %0d, raised under %0d", regs_abort_gen,
+              $past(raised_gen));
+
+  c_internal_with_start :
+  cover property (abort_internal && abort_accept && start_vec[pre_abort_stream]);
+  c_internal_held :
+  cover property (pre_abort_valid && !regs_abort_ack ##1 abort_internal && abort_accept);
+
+endmodule
+
+bind tq_regs_pic tq_regs_pic_chk u_tq_regs_pic_chk (.*);

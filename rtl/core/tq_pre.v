@@ -156,8 +156,6 @@ module tq_pre (
   reg mb_started_q;
   reg mb_abort_q;
   reg mb_in_order_q;
-  reg [TQ_STREAM_W-1:0] mb_req_stream_q;
-  reg [TQ_TAG_W-1:0] mb_req_tag_q;
   reg [QID_W-1:0] mb_qid_q;
   reg [TQ_STREAM_W-1:0] mb_stream_q;
   reg [TQ_TAG_W-1:0] mb_tag_q;
@@ -222,9 +220,14 @@ module tq_pre (
   wire pix_early = pix_take & s_src_tlast & ~pix_last;
   wire pix_unclosed = pix_take & ~s_src_tlast & pix_last;
 
-  // A restart inside a picture aborts it at once. An MB out of order, of another stream or
-  // another picture is taken and dropped like one of the wrong length.
+  // A restart inside a picture, or an MB out of order, of another stream or another picture,
+  // raises its abort in the cycle its descriptor is taken. A restart's abort is then taken with
+  // the picture start that the descriptor makes, and keeps the generation from before it. The
+  // misplaced MB is taken and dropped like one of the wrong length.
   wire mal_restart = desc_take & desc_origin & cur_open;
+  wire mal_desc = (desc_take & desc_bad) | mal_restart;
+  wire [TQ_STREAM_W-1:0] mal_stream = cur_open ? cur_stream_q : desc_stream;
+  wire [TQ_TAG_W-1:0] mal_tag = cur_open ? cur_tag_q : desc_tag;
 
   assign pre_desc_valid  = desc_take;
   assign pre_desc_stream = desc_stream;
@@ -310,8 +313,8 @@ module tq_pre (
   wire mb_finish = (src_state_q == SRC_WAIT) & mb_resp_q & cand_idle & ~(|drain_done) &
       ~s2_drop & ~req_valid_q;
 
-  // A malformed packet aborts the picture when it ends
-  wire mal_length = mb_finish & mb_bad_q;
+  // A packet of the wrong length aborts its picture when it ends
+  wire mal_length = mb_finish & mb_bad_q & mb_in_order_q;
   wire mb_good = ~mb_drop_q & ~mb_bad_q & ~mb_aborted;
 
   reg s1_start_q;
@@ -329,8 +332,6 @@ module tq_pre (
       mb_started_q    <= 1'b0;
       mb_abort_q      <= 1'b0;
       mb_in_order_q   <= 1'b0;
-      mb_req_stream_q <= 3'd0;
-      mb_req_tag_q    <= 4'd0;
       mb_qid_q        <= 2'd0;
       mb_stream_q     <= 3'd0;
       mb_tag_q        <= 4'd0;
@@ -360,8 +361,6 @@ module tq_pre (
             mb_started_q    <= 1'b0;
             mb_abort_q      <= 1'b0;
             mb_in_order_q   <= ~desc_bad;
-            mb_req_stream_q <= (desc_bad & cur_open) ? cur_stream_q : desc_stream;
-            mb_req_tag_q    <= (desc_bad & cur_open) ? cur_tag_q : desc_tag;
             mb_stream_q     <= pre_desc_stream;
             mb_tag_q        <= pre_desc_tag;
             mb_x_q          <= desc_mbx;
@@ -588,25 +587,26 @@ module tq_pre (
         cur_done_q   <= resp_last;
       end
 
-      // one request at a time, held until regs takes it
+      // One request at a time, held until regs takes it. A descriptor's request goes out in
+      // its own cycle and is held only when regs does not take it there.
       if (regs_abort_ack) begin
         req_valid_q <= 1'b0;
       end
-      if (mal_restart) begin
-        req_valid_q  <= 1'b1;
-        req_stream_q <= cur_stream_q;
-        req_tag_q    <= cur_tag_q;
+      if (mal_desc) begin
+        req_valid_q  <= ~regs_abort_ack;
+        req_stream_q <= mal_stream;
+        req_tag_q    <= mal_tag;
       end else if (mal_length) begin
         req_valid_q  <= 1'b1;
-        req_stream_q <= mb_req_stream_q;
-        req_tag_q    <= mb_req_tag_q;
+        req_stream_q <= mb_stream_q;
+        req_tag_q    <= mb_tag_q;
       end
     end
   end
 
-  assign pre_abort_valid  = req_valid_q;
-  assign pre_abort_stream = req_stream_q;
-  assign pre_abort_tag    = req_tag_q;
+  assign pre_abort_valid  = req_valid_q | mal_desc;
+  assign pre_abort_stream = req_valid_q ? req_stream_q : mal_stream;
+  assign pre_abort_tag    = req_valid_q ? req_tag_q : mal_tag;
 
   // ---------------------------------------------------------------------------
   // Events
@@ -628,8 +628,8 @@ module tq_pre (
       ev_ignored_q   <= bind_ignored;
       ev_missing_q   <= missing;
       ev_framing_q   <= framing;
-      ev_malformed_q <= (mb_finish & mb_bad_q) | mal_restart;
-      ev_stream_q    <= mb_stream_q;
+      ev_malformed_q <= mal_length | mal_desc;
+      ev_stream_q    <= mal_desc ? desc_stream : mb_stream_q;
     end
   end
 

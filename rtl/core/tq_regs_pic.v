@@ -158,6 +158,30 @@ module tq_regs_pic (
   end
 
   // ---------------------------------------------------------------------------
+  // Held-back request generation
+  // ---------------------------------------------------------------------------
+  // A stage-1 request held back by an ABORT write keeps the generation of the cycle it was
+  // raised in. A restart raises its request with the picture start that moves the generation.
+  reg held_q;
+  reg [TQ_GEN_W-1:0] held_gen_q;
+
+  wire held_now = pre_abort_valid && abort_write;
+  wire [TQ_GEN_W-1:0] gen_now = stream_gens[{abort_stream, 3'b000}+:TQ_GEN_W];
+  wire [TQ_GEN_W-1:0] gen_raised = stream_gens[{pre_abort_stream, 3'b000}+:TQ_GEN_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q     <= 1'b0;
+      held_gen_q <= {TQ_GEN_W{1'b0}};
+    end else begin
+      held_q <= held_now;
+      if (held_now && !held_q) begin
+        held_gen_q <= gen_raised;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Abort request
   // ---------------------------------------------------------------------------
   reg abort_valid_q;
@@ -176,7 +200,7 @@ module tq_regs_pic (
       if (abort_accept) begin
         abort_stream_q <= abort_stream;
         abort_tag_q    <= abort_tag;
-        abort_gen_q    <= stream_gens[{abort_stream, 3'b000}+:TQ_GEN_W];
+        abort_gen_q    <= (abort_internal && held_q) ? held_gen_q : gen_now;
       end
     end
   end

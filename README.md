@@ -172,7 +172,5 @@ margin is small (1.0290 against 1.03), and other content may land above it.
 | Aborts late in `switch_policy` | In seed 1 two abort writes wait on APB behind a shadow write and complete after the pruned-policy picture has left the engine, so the test sees them not taken. The testbench, not the engine, is at fault. |
 | Cost-ratio margin | The pruned policy is within 3% on the test clips only with the recommended thresholds, which were chosen on those clips. With the neighbor-mode exit on, no setting came within 3%. |
 | Waived deliberate test bugs | m14 (the marker count at which descriptors are held, which the specification does not fix) and m22 (a reset value that every launch overwrites before it is read, which the equivalence checker cannot prove because it compares next-state logic under reset). |
-| Stray descriptor of an open picture | A malformed descriptor that names a picture which has entered completely but is still open sets SRC_MALFORMED, but the picture is not aborted and no marker is sent (`malformed_open`). |
-| Generation of a cut picture's markers | When a (0,0) descriptor of the same stream cuts a picture short and takes a pending commit, the markers of the cut picture carry the new generation instead of the one before that start (`malformed_restart`). |
 | A misplaced MB sets CAND_MISSING | A malformed MB of another stream that is dropped can also set CAND_MISSING; the specification leaves this open. |
 | Area | The pool holds about 77,000 flops and the working set about 14,000, as the microarchitecture specifies. |
