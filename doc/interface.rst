@@ -496,7 +496,7 @@ in the PERF registers.
 A malformed source packet (Section 4) raises the same abort internally for
 the picture that is entering, or for the packet's own picture when it is
 still open, and never sets ``ABORT_IGNORED``. A packet of the wrong length
-raises it when its last beat is taken. A misplaced descriptor raises it in
+raises it after its last beat is taken. A misplaced descriptor raises it in
 the cycle the descriptor is accepted, and the abort is accepted in that
 cycle, so a picture that has entered completely is aborted by a stray MB of
 its own while any MB of it has not left both outputs. A (0,0) descriptor

@@ -206,8 +206,8 @@ Option          Default  Effect
 
 A left-out group is never the last of a picture, because the scoreboard
 pairs each MB when its descriptor is taken and needs the group behind it.
-Framing faults stay in P pictures unless ``+FRAMING_I`` is given, because
-they fail in I pictures (Section 4.2).
+Framing faults stay in P pictures unless ``+FRAMING_I`` is given. Seed 5 of
+the regression list gives it.
 
 4.2 Probe runs
 --------------
@@ -243,20 +243,27 @@ rand_probe                                 50, 51  pruned policy only
 rand_probe                                 60      20 to 40 MBs high
 ========================================== ======= ============================
 
-The probe found three faults of the engine, each kept as a test on the
-known-issues list:
+The probe found three faults of the engine, each kept as a test. All three
+are fixed in the RTL, and the interface chapter now states the rules that
+they broke (Sections 5 and 10):
 
 * ``cand_framing_i``. A group with wrong framing bound to an MB of an I
-  picture gives the record flag IGNORED instead of NOCAND and never sets
+  picture gave the record flag IGNORED instead of NOCAND and never set
   CAND_FRAMING, for every framing kind of ``cand_framing``, a header alone
-  with a count of 1 to 7 included.
-* ``malformed_open``. A stray descriptor of a picture that has entered
-  completely but is still open sets SRC_MALFORMED and is dropped, but the
-  picture is not aborted. Its remaining MBs are sent and no marker follows.
-* ``malformed_restart``. When a (0,0) descriptor of the same stream cuts a
-  picture short and takes a pending commit, the abort markers of the cut
-  picture carry the new generation instead of the one in force before that
-  start. With a (0,0) descriptor of another stream the markers are right.
+  with a count of 1 to 7 included. Stage 1 skipped I-picture groups to their
+  TLAST without counting their beats. It now walks them like P groups.
+* ``malformed_open``. A stray descriptor of a picture that had entered
+  completely but was still open set SRC_MALFORMED and was dropped, but the
+  picture was not aborted. Its remaining MBs were sent and no marker
+  followed. The stray MB waited for a candidate group before it raised its
+  abort, and none came until the picture had closed. A misplaced descriptor
+  now raises its abort in the cycle it is accepted.
+* ``malformed_restart``. When a (0,0) descriptor of the same stream cut a
+  picture short and took a pending commit, the abort markers of the cut
+  picture carried the new generation instead of the one in force before that
+  start, because the abort was accepted a cycle after the start. With a (0,0)
+  descriptor of another stream the markers were right. The abort is now
+  accepted in the cycle of the start.
 
 The probe also found two faults of the testbench, which are fixed. The
 scoreboard did not abort the open picture of a stray descriptor. It also
