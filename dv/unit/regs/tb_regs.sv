@@ -1052,6 +1052,88 @@ module tb_regs;
     clear_err();
   endtask
 
+  // A picture start that cuts a picture short raises the abort of that picture in its own
+  // cycle. An ABORT write accepted in the same cycle holds the request back by one cycle. The
+  // cut picture's abort keeps the generation from before the start either way.
+  task automatic test_restart_abort();
+    bit [31:0] status;
+    int held = 0;
+    set_scalar(12, 0, {8'd0, 8'd1, 7'd0, 9'd4});
+    set_scalar(13, 0, {8'd0, 8'd1, 7'd0, 9'd4});
+    wr(s_reg(6, 0), 32'h1);
+    wr(s_reg(6, 4), 32'h1);
+    for (int lead = 0; lead < 8; lead++) begin
+      int tag = 2 * lead;
+      int q[2];
+      int q_new;
+      int gen_before;
+      int pulses = 0;
+      int gen_seen = -1;
+      send_desc(6, tag, 0, 0);
+      q[0] = rsp_qid;
+      send_desc(6, tag, 1, 0);
+      q[1] = rsp_qid;
+      wr(s_reg(6, 4), 32'h1);
+      read_status(6, status);
+      gen_before = status[15:8];
+      check(status[SS_PENDING], "commit pending before the restart");
+      fork
+        // an ABORT write that names no open picture
+        wr(A_ABORT, 32'hF3);
+
+        // the restart and its abort request, held until taken
+        begin
+          repeat (lead) @(negedge clk);
+          @(negedge clk);
+          drive_desc(3'd6, 4'(tag + 1), 8'd0, 8'd0, 1'b0, 7'd0);
+          pre_abort_valid  <= 1'b1;
+          pre_abort_stream <= 3'd6;
+          pre_abort_tag    <= 4'(tag);
+          #1;
+          while (!regs_abort_ack) begin
+            held++;
+            @(negedge clk);
+            pre_desc_valid <= 1'b0;
+            #1;
+          end
+          @(negedge clk);
+          pre_desc_valid  <= 1'b0;
+          pre_abort_valid <= 1'b0;
+        end
+
+        // the response of the restart
+        begin
+          repeat (lead + 2) @(negedge clk);
+          take_rsp();
+          q_new = rsp_qid;
+        end
+
+        // the abort of the cut picture
+        repeat (lead + 12) begin
+          @(negedge clk);
+          if (regs_abort_valid && regs_abort_stream == 3'd6 && regs_abort_tag == 4'(tag)) begin
+            pulses++;
+            gen_seen = regs_abort_gen;
+          end
+        end
+      join
+      check_eq(pulses, 1, "cut picture aborted once");
+      check_eq(gen_seen, gen_before, "generation of the cut picture's abort");
+      read_status(6, status);
+      check_eq(status[15:8], (gen_before + 1) % 256, "restart took the pending commit");
+
+      // release the entries and close the new picture
+      drop(q[0]);
+      drop(q[1]);
+      wr(A_ABORT, {24'd0, 4'(tag + 1), 4'd6});
+      drop(q_new);
+      read_status(6, status);
+      check(!status[SS_PIC_OPEN], "stream 6 closed after the restart");
+      clear_err();
+    end
+    check(held > 0, "no stage-1 request was held back by an ABORT write");
+  endtask
+
   // error events, interrupt and counters
   task automatic test_events();
     bit [31:0] data;
@@ -1190,6 +1272,7 @@ module tb_regs;
     test_fetch();
     test_abort();
     test_abort_third_picture();
+    test_restart_abort();
     test_events();
     test_reset_mid_traffic();
 
