@@ -44,12 +44,25 @@ ifeq ($(DESIGN_NAME),tq_out)
 export CORE_UTILIZATION   = 30
 endif
 
+# The cost unit has about 11,600 ports, more than the edge of its die holds
+# with a pin on every second track, so its pins take every track
+ifeq ($(DESIGN_NAME),tq_cost)
+export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
+endif
+
 # -----------------------------------------------------------------------------
 # Timing repair
 # -----------------------------------------------------------------------------
 export HOLD_SLACK_MARGIN  ?= 5
 export SETUP_SLACK_MARGIN ?= 0
 export POST_CTS_TCL        = $(PNR_DIR)hold_repair.tcl
+
+# With 5 ps of margin the cost unit missed hold at BC by 5 ps after routing,
+# on a flop-to-flop path with 13 ps of clock skew, so its hold is repaired
+# with 15 ps
+ifeq ($(DESIGN_NAME),tq_cost)
+export HOLD_SLACK_MARGIN   = 15
+endif
 
 # -----------------------------------------------------------------------------
 # Per-corner timing and routed nets, written at the end of the flow
