@@ -195,6 +195,15 @@ Stage 1 pairs each group with its MB by stream, picture tag and position:
   and discarded. Any other group stays on the input, and the MB is decided
   intra-only with ``CAND_MISSING``.
 
+Groups do not wait for an MB to leave when they can bind to none. While no MB
+is waiting for its group, the group at the head of the input is consumed and
+discarded at once when its picture has been aborted, or when its tag is one
+to six behind the latest picture tag started by its stream (modulo 16). Such
+a group stays stale through the next picture start of its stream, so every
+MB that is not dropped gets the same outcome as when the next MB discards the
+group. Every other group waits for the next MB, a group seven behind
+included.
+
 A bound group whose count disagrees with its TLAST, or whose length is wrong,
 is skipped to its TLAST. Its MB is decided intra-only and ``CAND_FRAMING`` is
 set. A header with count 0 but without TLAST is a framing error too, and so

@@ -259,10 +259,9 @@ rand_probe                                 70-72,   random initial state,
                                                     aborts within 200 cycles
 ========================================== ======== ===========================
 
-The probe found four faults of the engine, each kept as a test. The first
-three are fixed in the RTL, and the interface chapter now states the rules
-that they broke (Sections 5 and 10). ``abort_tail`` is on the known-issues
-list:
+The probe found four faults of the engine, each kept as a test. All four
+are fixed in the RTL, and the interface chapter now states the rules that
+they broke (Sections 5 and 10):
 
 * ``cand_framing_i``. A group with wrong framing bound to an MB of an I
   picture gave the record flag IGNORED instead of NOCAND and never set
@@ -281,16 +280,14 @@ list:
   start, because the abort was accepted a cycle after the start. With a (0,0)
   descriptor of another stream the markers were right. The abort is now
   accepted in the cycle of the start.
-* ``abort_tail``. When the rest of an aborted picture holds a stale group of
-  an older picture of the stream, the stale group is often taken in place of
-  a group of the aborted picture, and a group of the aborted picture then
-  stays on the candidate input until a later MB arrives. In seed 1 this held
-  6 of 18 such pictures.
-
-In the other 6 of those 18, the stale group itself stayed at the head. Pairing
-discards a stale group only for a waiting MB, and the interface does not say
-whether a stale group must leave when no MB follows it, so ``abort_tail``
-counts these cases without failing them.
+* ``abort_tail``. When the rest of an aborted picture held a stale group of
+  an older picture of the stream, the stale group stayed at the head of the
+  candidate input, and the groups of the aborted picture behind it, until a
+  later MB arrived. Pairing discarded such a group only for a waiting MB.
+  Where the stale group was short enough to sit wholly in the input buffers,
+  the test saw a group of the aborted picture held. Between MBs, stage 1 now
+  also discards a group one to six tags behind the latest picture of its
+  stream, and the test fails on any group still held.
 
 The probe also found two faults of the testbench, which are fixed. The
 scoreboard did not abort the open picture of a stray descriptor. It also

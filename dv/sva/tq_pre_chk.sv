@@ -342,6 +342,11 @@ module tq_pre_cand_chk (
     input logic         cand_head_last,
     input logic         cand_skid_valid,
     input logic         body_pred,
+    input logic [  2:0] cand_state_q,
+    input logic         cand_need_q,
+    input logic         resp_take,
+    input logic [ 31:0] regs_last_tag,
+    input logic [  7:0] regs_tag_valid,
     input logic         mb_ptype,
     input logic         ev_ignored,
     input logic         ev_framing,
@@ -384,6 +389,24 @@ module tq_pre_cand_chk (
   c_cand_framing_i :
   cover property (@(posedge clk) disable iff (!rst_n) ev_framing && !mb_ptype);
 
+  // A group one to six pictures behind its stream leaves without waiting for an MB
+  logic [2:0] head_stream;
+  logic [3:0] head_behind;
+
+  assign head_stream = cand_head_data[2:0];
+  assign head_behind = regs_last_tag[4*head_stream+:4] - cand_head_data[7:4];
+
+  a_cand_older_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cand_state_q == 3'd0 && !cand_need_q && !resp_take && cand_head_valid &&
+      regs_tag_valid[head_stream] && head_behind >= 4'd1 && head_behind <= 4'd6 |-> cand_head_take)
+  else $error("group %0d pictures behind its stream held with no MB waiting", head_behind);
+
+  c_cand_older_leaves :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cand_state_q == 3'd0 && !cand_need_q && !resp_take && cand_head_take &&
+      regs_tag_valid[head_stream] && head_behind >= 4'd1 && head_behind <= 4'd6);
+
   // A write to the RAM of the stage-2 slot would silently drop the read that meets it
   a_cand_read_not_blocked :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -410,6 +433,11 @@ bind tq_pre_cand tq_pre_cand_chk u_tq_pre_cand_chk (
     .cand_head_last (cand_head_last),
     .cand_skid_valid(cand_skid_valid),
     .body_pred      (body_pred),
+    .cand_state_q   (cand_state_q),
+    .cand_need_q    (cand_need_q),
+    .resp_take      (resp_take),
+    .regs_last_tag  (regs_last_tag),
+    .regs_tag_valid (regs_tag_valid),
     .mb_ptype       (mb_ptype),
     .ev_ignored     (ev_ignored),
     .ev_framing     (ev_framing),

@@ -697,10 +697,9 @@ class tq_probe_tests extends tq_ctrl_tests;
   // The picture is aborted while its MBs are still entering, and no MB
   // follows it. Its remaining source packets and groups must be taken and
   // discarded without waiting for a later MB. Some rounds put a stale group
-  // of an older picture of the stream at or after the abort point. Pairing
-  // discards such a group only for a waiting MB, and the interface does not
-  // say whether it must leave when no MB follows, so a stale group at the
-  // head is only counted. A group of the aborted picture at the head fails.
+  // of an older picture of the stream, one to six tags behind, at or after
+  // the abort point. Such a group must leave between MBs too, so any group
+  // still held fails.
   function void send_with_stale(tq_picture pic, int at);
     foreach (pic.mbs[i]) begin
       env.send_source(pic.mbs[i]);
@@ -746,9 +745,9 @@ class tq_probe_tests extends tq_ctrl_tests;
                  g.mbx, g.mby, (env.cand.cur != null) ? env.cand.beat : 0);
         if (own) held_own++;
         else held_stale++;
-        tq_tb_report::check(!own, $sformatf(
-                            "abort after %0d MBs: a group of the aborted picture (%0d,%0d) held on the candidate input %0d cycles after its last source packet",
-                            point, g.mbx, g.mby, waited));
+        tq_tb_report::note_fail($sformatf(
+                                "abort after %0d MBs: a group of stream %0d tag %0d (%0d,%0d) held on the candidate input %0d cycles after the last source packet",
+                                point, g.stream, g.tag, g.mbx, g.mby, waited));
       end
 
       // a clean picture behind it

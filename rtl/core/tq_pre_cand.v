@@ -183,10 +183,16 @@ module tq_pre_cand (
   wire group_aborted = (abort_valid[group_stream] & (group_abort_tag == group_tag));
   wire group_stale = group_aborted | (group_same_pic ? group_before : group_old_pic);
 
-  // An aborted MB gives up its pairing, and groups of aborted pictures are taken between MBs
+  // A group one to six pictures behind stays stale through the next picture start of its
+  // stream, so it can leave before any MB asks for it. One seven behind is left to the next MB.
+  wire group_older = regs_tag_valid[group_stream] & (group_age != 4'd0) & (group_age < 4'd7);
+
+  // An aborted MB gives up its pairing, and groups of aborted and older pictures are taken
+  // between MBs
   wire at_head = (cand_state_q == CAND_HEAD) & cand_head_valid & ~mb_abort;
   wire cand_next = resp_take | cand_need_q;
-  wire idle_discard = (cand_state_q == CAND_IDLE) & ~cand_next & cand_head_valid & group_aborted;
+  wire idle_discard = (cand_state_q == CAND_IDLE) & ~cand_next & cand_head_valid &
+      (group_aborted | group_older);
   wire head_bind = at_head & group_names_mb;
   wire head_stale = at_head & ~group_names_mb & group_stale;
   wire head_missing = at_head & ~group_names_mb & ~group_stale;

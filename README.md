@@ -210,6 +210,5 @@ margin is small (1.0290 against 1.03), and other content may land above it.
 | Aborts late in `switch_policy` | In seed 1 two abort writes wait on APB behind a shadow write and complete after the pruned-policy picture has left the engine, so the test sees them not taken. The testbench, not the engine, is at fault. |
 | Cost-ratio margin | The pruned policy is within 3% on the test clips only with the recommended thresholds, which were chosen on those clips. With the neighbor-mode exit on, no setting came within 3%. |
 | Waived deliberate test bugs | m14 (the marker count at which descriptors are held, which the specification does not fix) and m22 (a reset value that every launch overwrites before it is read, which the equivalence checker cannot prove because it compares next-state logic under reset). |
-| Groups held after an abort | When the rest of an aborted picture holds a stale group of an older picture of its stream, a group of the aborted picture can stay on the candidate input until a later MB arrives (`abort_tail`). |
 | A misplaced MB sets CAND_MISSING | A malformed MB of another stream that is dropped can also set CAND_MISSING; the specification leaves this open. |
 | Area | The pool holds about 77,000 flops and the working set about 14,000, as the microarchitecture specifies. |
