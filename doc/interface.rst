@@ -195,11 +195,23 @@ Stage 1 pairs each group with its MB by stream, picture tag and position:
   and discarded. Any other group stays on the input, and the MB is decided
   intra-only with ``CAND_MISSING``.
 
+Groups do not wait for an MB to leave when they can bind to none. While no MB
+is waiting for its group, the group at the head of the input is consumed and
+discarded at once when its picture has been aborted, or when its tag is one
+to six behind the latest picture tag started by its stream (modulo 16). Such
+a group stays stale through the next picture start of its stream, so every
+MB that is not dropped gets the same outcome as when the next MB discards the
+group. Every other group waits for the next MB, a group seven behind
+included.
+
 A bound group whose count disagrees with its TLAST, or whose length is wrong,
 is skipped to its TLAST. Its MB is decided intra-only and ``CAND_FRAMING`` is
-set. A header with count 0 but without TLAST is a framing error too.
-Candidates in a group of an I picture are consumed and ignored, and
-``CAND_IGNORED`` is set; an empty group in an I picture sets nothing. The
+set. A header with count 0 but without TLAST is a framing error too, and so
+is a count above 4. The framing is checked in I and P pictures alike. The
+candidates of a well-framed group in an I picture are consumed and ignored,
+and ``CAND_IGNORED`` is set. A group of an I picture with wrong framing gives
+NOCAND and ``CAND_FRAMING`` like one of a P picture, and sets neither IGNORED
+nor ``CAND_IGNORED``. An empty group in an I picture sets nothing. The
 group of an MB that is dropped is consumed and discarded as soon as it
 reaches the head of the input. The record flags of Table 6 show each case,
 and ``cand_count`` is the number of candidates bound in a P picture (0 with
@@ -492,10 +504,19 @@ in the PERF registers.
 
 A malformed source packet (Section 4) raises the same abort internally for
 the picture that is entering, or for the packet's own picture when it is
-still open, and never sets ``ABORT_IGNORED``. A (0,0) descriptor that arrives
-while another picture is still entering aborts that picture and then starts
-its own. Whether such a misplaced MB, which is dropped, also sets
-``CAND_MISSING`` is not specified; the engine may set it.
+still open, and never sets ``ABORT_IGNORED``. A packet of the wrong length
+raises it after its last beat is taken. A misplaced descriptor raises it in
+the cycle the descriptor is accepted, and the abort is accepted in that
+cycle, so a picture that has entered completely is aborted by a stray MB of
+its own while any MB of it has not left both outputs. A (0,0) descriptor
+that arrives while another picture is still entering aborts that picture and
+then starts its own. Its abort is accepted in the cycle of that picture
+start, so the markers of the cut picture carry the generation from before the
+start, whether or not the start takes a commit. An internal abort that meets
+an ABORT write accepted in the same cycle is accepted one cycle later, and
+keeps the generation of the cycle in which it was raised. Whether a misplaced
+MB, which is dropped, also sets ``CAND_MISSING`` is not specified. The engine
+may set it.
 
 11 Errors
 =========

@@ -211,8 +211,8 @@ Option          Default  Effect
 
 A left-out group is never the last of a picture, because the scoreboard
 pairs each MB when its descriptor is taken and needs the group behind it.
-Framing faults stay in P pictures unless ``+FRAMING_I`` is given, because
-they fail in I pictures (Section 4.2).
+Framing faults stay in P pictures unless ``+FRAMING_I`` is given. Seed 5 of
+the regression list gives it.
 
 4.2 Probe runs
 --------------
@@ -262,30 +262,35 @@ rand_probe                                 70-72,   random initial state,
                                                     aborts within 200 cycles
 ========================================== ======== ===========================
 
-The probe found four faults of the engine. Each is kept as a test on the
-known-issues list:
+The probe found four faults of the engine, each kept as a test. All four
+are fixed in the RTL, and the interface chapter now states the rules that
+they broke (Sections 5 and 10):
 
 * ``cand_framing_i``. A group with wrong framing bound to an MB of an I
-  picture gives the record flag IGNORED instead of NOCAND and never sets
+  picture gave the record flag IGNORED instead of NOCAND and never set
   CAND_FRAMING, for every framing kind of ``cand_framing``, a header alone
-  with a count of 1 to 7 included.
-* ``malformed_open``. A stray descriptor of a picture that has entered
-  completely but is still open sets SRC_MALFORMED and is dropped, but the
-  picture is not aborted. Its remaining MBs are sent and no marker follows.
-* ``malformed_restart``. When a (0,0) descriptor of the same stream cuts a
-  picture short and takes a pending commit, the abort markers of the cut
-  picture carry the new generation instead of the one in force before that
-  start. With a (0,0) descriptor of another stream the markers are right.
-* ``abort_tail``. When the rest of an aborted picture holds a stale group of
-  an older picture of the stream, the stale group is often taken in place of
-  a group of the aborted picture, and a group of the aborted picture then
-  stays on the candidate input until a later MB arrives. In seed 1 this held
-  6 of 18 such pictures.
-
-In the other 6 of those 18, the stale group itself stayed at the head. Pairing
-discards a stale group only for a waiting MB, and the interface does not say
-whether a stale group must leave when no MB follows it, so ``abort_tail``
-counts these cases without failing them.
+  with a count of 1 to 7 included. Stage 1 skipped I-picture groups to their
+  TLAST without counting their beats. It now walks them like P groups.
+* ``malformed_open``. A stray descriptor of a picture that had entered
+  completely but was still open set SRC_MALFORMED and was dropped, but the
+  picture was not aborted. Its remaining MBs were sent and no marker
+  followed. The stray MB waited for a candidate group before it raised its
+  abort, and none came until the picture had closed. A misplaced descriptor
+  now raises its abort in the cycle it is accepted.
+* ``malformed_restart``. When a (0,0) descriptor of the same stream cut a
+  picture short and took a pending commit, the abort markers of the cut
+  picture carried the new generation instead of the one in force before that
+  start, because the abort was accepted a cycle after the start. With a (0,0)
+  descriptor of another stream the markers were right. The abort is now
+  accepted in the cycle of the start.
+* ``abort_tail``. When the rest of an aborted picture held a stale group of
+  an older picture of the stream, the stale group stayed at the head of the
+  candidate input, and the groups of the aborted picture behind it, until a
+  later MB arrived. Pairing discarded such a group only for a waiting MB.
+  Where the stale group was short enough to sit wholly in the input buffers,
+  the test saw a group of the aborted picture held. Between MBs, stage 1 now
+  also discards a group one to six tags behind the latest picture of its
+  stream, and the test fails on any group still held.
 
 The probe also found two faults of the testbench, which are fixed. The
 scoreboard did not abort the open picture of a stray descriptor. It also

@@ -37,6 +37,10 @@ module tq_pre_chk (
     input logic         desc_aborted,
     input logic         desc_drop,
     input logic         desc_origin,
+    input logic         desc_bad,
+    input logic         cur_open,
+    input logic [  2:0] cur_stream_q,
+    input logic [  3:0] cur_tag_q,
     input logic         pre_s2_abort,
     input logic         inter_cand_rd,
     input logic         pre_ev_cand_ignored,
@@ -123,8 +127,25 @@ module tq_pre_chk (
   else $error("abort request changed before regs took it");
 
   a_abort_req_stops_source :
-  assert property (@(posedge clk) disable iff (!rst_n) pre_abort_valid |-> !s_src_tready)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pre_abort_valid && !regs_abort_ack |=> !s_src_tready)
   else $error("source beat taken while an abort request waits");
+
+  a_abort_req_with_desc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pre_abort_valid && s_src_tready |-> pre_desc_valid && (desc_bad || desc_origin && cur_open))
+  else $error("abort request raised with a source beat that is no misplaced descriptor");
+
+  // A misplaced descriptor, or a restart, aborts in the cycle it is taken
+  a_misplaced_aborts :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_desc_valid && desc_bad |-> pre_abort_valid)
+  else $error("misplaced descriptor taken without its abort request");
+
+  a_restart_aborts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pre_desc_valid && desc_origin && cur_open
+      |-> pre_abort_valid && pre_abort_stream == cur_stream_q && pre_abort_tag == cur_tag_q)
+  else $error("picture start inside a picture without the abort of that picture");
 
   a_aborted_not_queued :
   assert property (@(posedge clk) disable iff (!rst_n) desc_aborted |-> !pre_desc_valid)
@@ -146,6 +167,10 @@ module tq_pre_chk (
   cover property (@(posedge clk) disable iff (!rst_n) cost_s2_release && cost_s2_drop);
   c_req_waits :
   cover property (@(posedge clk) disable iff (!rst_n) pre_abort_valid && !regs_abort_ack);
+  c_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) pre_desc_valid && desc_origin && cur_open);
+  c_misplaced_open :
+  cover property (@(posedge clk) disable iff (!rst_n) pre_desc_valid && desc_bad && !cur_open);
 
   // ---------------------------------------------------------------------------
   // Slot ring
@@ -276,6 +301,10 @@ bind tq_pre tq_pre_chk u_tq_pre_chk (
     .desc_aborted        (desc_aborted),
     .desc_drop           (desc_drop),
     .desc_origin         (desc_origin),
+    .desc_bad            (desc_bad),
+    .cur_open            (cur_open),
+    .cur_stream_q        (cur_stream_q),
+    .cur_tag_q           (cur_tag_q),
     .pre_s2_abort        (pre_s2_abort),
     .inter_cand_rd       (inter_cand_rd),
     .pre_ev_cand_ignored (pre_ev_cand_ignored),
@@ -313,6 +342,14 @@ module tq_pre_cand_chk (
     input logic         cand_head_last,
     input logic         cand_skid_valid,
     input logic         body_pred,
+    input logic [  2:0] cand_state_q,
+    input logic         cand_need_q,
+    input logic         resp_take,
+    input logic [ 31:0] regs_last_tag,
+    input logic [  7:0] regs_tag_valid,
+    input logic         mb_ptype,
+    input logic         ev_ignored,
+    input logic         ev_framing,
     input logic [  6:0] cand_addr_q,
     input logic         fill_slot,
     input logic         s2_slot,
@@ -340,6 +377,36 @@ module tq_pre_cand_chk (
   assert property (@(posedge clk) disable iff (!rst_n) body_pred |-> cand_addr_q < 7'd96)
   else $error("candidate beat past the buffer");
 
+  // I-picture groups are checked for framing but never stored
+  a_cand_i_not_stored :
+  assert property (@(posedge clk) disable iff (!rst_n) body_pred |-> mb_ptype)
+  else $error("candidate beat of an I-picture MB written to the buffer");
+
+  a_cand_ignored_i_only :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_ignored |-> !mb_ptype)
+  else $error("CAND_IGNORED for an MB of a P picture");
+
+  c_cand_framing_i :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_framing && !mb_ptype);
+
+  // A group one to six pictures behind its stream leaves without waiting for an MB
+  logic [2:0] head_stream;
+  logic [3:0] head_behind;
+
+  assign head_stream = cand_head_data[2:0];
+  assign head_behind = regs_last_tag[4*head_stream+:4] - cand_head_data[7:4];
+
+  a_cand_older_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cand_state_q == 3'd0 && !cand_need_q && !resp_take && cand_head_valid &&
+      regs_tag_valid[head_stream] && head_behind >= 4'd1 && head_behind <= 4'd6 |-> cand_head_take)
+  else $error("group %0d pictures behind its stream held with no MB waiting", head_behind);
+
+  c_cand_older_leaves :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cand_state_q == 3'd0 && !cand_need_q && !resp_take && cand_head_take &&
+      regs_tag_valid[head_stream] && head_behind >= 4'd1 && head_behind <= 4'd6);
+
   // A write to the RAM of the stage-2 slot would silently drop the read that meets it
   a_cand_read_not_blocked :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -366,6 +433,14 @@ bind tq_pre_cand tq_pre_cand_chk u_tq_pre_cand_chk (
     .cand_head_last (cand_head_last),
     .cand_skid_valid(cand_skid_valid),
     .body_pred      (body_pred),
+    .cand_state_q   (cand_state_q),
+    .cand_need_q    (cand_need_q),
+    .resp_take      (resp_take),
+    .regs_last_tag  (regs_last_tag),
+    .regs_tag_valid (regs_tag_valid),
+    .mb_ptype       (mb_ptype),
+    .ev_ignored     (ev_ignored),
+    .ev_framing     (ev_framing),
     .cand_addr_q    (cand_addr_q),
     .fill_slot      (fill_slot),
     .s2_slot        (s2_slot),

@@ -222,10 +222,6 @@ margin is small (1.0290 against 1.03), and other content may land above it.
 | Blind spots of the DRC deck | The deck cannot see inside the RAM macros, which are abstracts, or the unit's pins on datatype 251, and on test shapes it missed 10 nm gaps between 18 nm wires on M1, M2 and M3 while it flagged them on M4 and M5. |
 | Cost-ratio margin | The pruned policy is within 3% on the test clips only with the recommended thresholds, which were chosen on those clips. With the neighbor-mode exit on, no setting came within 3%. |
 | Waived deliberate test bugs | m14 (the marker count at which descriptors are held, which the specification does not fix) and m46 (a reset value that every launch overwrites before it is read, which the equivalence checker cannot prove because it compares next-state logic under reset). |
-| Framing errors in I pictures | A group with wrong framing bound to an MB of an I picture gives the record flag IGNORED instead of NOCAND and does not set CAND_FRAMING (`cand_framing_i`). |
-| Stray descriptor of an open picture | A malformed descriptor that names a picture which has entered completely but is still open sets SRC_MALFORMED, but the picture is not aborted and no marker is sent (`malformed_open`). |
-| Generation of a cut picture's markers | When a (0,0) descriptor of the same stream cuts a picture short and takes a pending commit, the markers of the cut picture carry the new generation instead of the one before that start (`malformed_restart`). |
-| Groups held after an abort | When the rest of an aborted picture holds a stale group of an older picture of its stream, a group of the aborted picture can stay on the candidate input until a later MB arrives (`abort_tail`). |
 | A misplaced MB sets CAND_MISSING | A malformed MB of another stream that is dropped can also set CAND_MISSING; the specification leaves this open. |
 | Layout figures older than the TQR loop | The `make pnr`, `make eq-all` and `make gls` figures of Table 1 and Table 3 were measured before the stage-7 range check and the stage-10 differences of the TQR loop changed, and were not run again since. |
 | Mutant table changed since the last full run | The stage-7 change removed the line of m29, so m29 left the table and m45 was drawn in the same file. m45 widens a sign-extension replication that the assignment truncates back to the same bits, so it cannot change the design. `make mutants MUTANT_UNITS=tqr,inter` killed m04, m06, m28, m30 and m32. m45 passed its test as expected, and its equivalence proof (proofs table) was stopped after 19 minutes in the partition step, so the run reports m45 as survived and it stands undecided. The full `make mutants` was not run again. |
