@@ -83,7 +83,7 @@ def prove(row, folder):
                                           for n in nomatch if n != "-")
     text += "\n[strategy sat]\nuse sat\ndepth 2\n"
     open(os.path.join(folder, "proof.eqy"), "w").write(text)
-    rc = sh(["eqy", "-f", "proof.eqy", "-d", "eqy"], folder, folder + "/eqy.log", 1800)
+    rc = sh(["eqy", "-f", "proof.eqy", "-d", "eqy", "-j", "4"], folder, folder + "/eqy.log", 1800)
     return "equivalent" if rc == 0 else "survived"
 
 

@@ -114,8 +114,8 @@ and cover task and the tq_regs_dq proof were run again, and they passed.
 | Input bubbles per switch, policy toggled by commits | at most 40, over 200 switches | worst 2, mean 2.0, over 211 and 225 switches | `make test-one TEST=switch_policy` |
 | Input bubbles per switch, pruned policy after a flat last MB | at most 40 | worst 2, mean 2.0, over 63 switches each | `make test-one TEST=switch_pruned` |
 | Input bubbles per switch on the last MB with an output stalled, 64 pixels wide | at most 40 | 2 in each of the three switches of both seeds | `make test-one TEST=switch_last_mb` |
-| Clock, ASAP7 RVT slow corner, 1.876 ns, whole design | met | missed by 79 ps in synthesis's layout estimate | `make synth` |
-| Cells and area, whole design | none | 646,301 cells (166,544 flops), 114,273 um2 with 24 one-port macros | `make synth` |
+| Clock, ASAP7 RVT slow corner, 1.876 ns, whole design | met | missed by 167 ps in synthesis's layout estimate on the released RTL (best run this release: 79 ps short, before the working-set and stage-1 abort changes) | `make synth` |
+| Cells and area, whole design | none | 644,396 cells (166,833 flops), 114,363 um2 with 24 one-port macros | `make synth` |
 | Layout of nine units at 1.876 ns, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | met on all nine; worst WC setup +21.4 ps (tq_cost, with the earlier port delays), worst BC hold +5.0 ps (tq_inter) | `make pnr`, run unit by unit |
 | Routed unit netlists against RTL | equivalent | all nine proved equivalent; the routed tq_regs with the four-lane table RAM not decided | `make eq`, run unit by unit |
 | KLayout DRC of unit layouts, stock flow's ASAP7 deck | none set; `pnr/report.py` fails on any violation | not finished on any unit (latch-up rule, see Known issues) | `make pnr-drc` |
@@ -132,16 +132,17 @@ are exact.
 
 | Unit | Cells | Flops | Area (um2) |
 |---|---|---|---|
-| tq_pool | 169,357 | 76,816 | 32,273 |
-| tq_cost (its tq_tqr: 112,371 cells, 18,844 flops) | 165,853 | 29,704 | 21,484 |
-| tq_inter (its tq_tqr about the same) | 145,222 | 22,782 | 18,115 |
-| tq_regs | 46,026 | 18,107 | 21,443 |
-| tq_regs working set (inside tq_regs) | 32,259 | 13,990 | 5,685 |
-| tq_pre | 26,599 | 9,546 | 5,679 |
-| tq_ipred | 14,462 | 2,912 | 2,000 |
-| tq_nbr | 10,764 | 3,782 | 6,697 |
-| tq_out | 58,098 | 1,773 | 5,489 |
-| input buffers | 1,014 | 399 | 163 |
+| tq_pool | 167,579 | 76,816 | 32,223 |
+| tq_cost (its tq_tqr: 113,200 cells, 19,140 flops) | 166,245 | 30,131 | 21,676 |
+| tq_inter (its tq_tqr the same) | 145,476 | 23,079 | 18,256 |
+| tq_regs | 48,280 | 18,400 | 21,730 |
+| tq_regs working set (inside tq_regs) | 34,131 | 14,171 | 5,923 |
+| tq_regs table RAM, four lanes (inside tq_regs) | 180 | 138 | 13,458 |
+| tq_pre | 26,684 | 9,539 | 5,680 |
+| tq_ipred | 14,369 | 2,912 | 1,993 |
+| tq_nbr | 10,821 | 3,782 | 6,701 |
+| tq_out | 57,889 | 1,773 | 5,471 |
+| input buffers | 1,018 | 399 | 163 |
 
 The engine has about 640,000 cells, so `make pnr` lays it out unit by unit
 from one configuration (`pnr/config.mk`) and one constraint file
