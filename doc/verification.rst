@@ -35,9 +35,8 @@ run time.
 
 The same testbench builds in the simulator and in Verilator. ``make test``
 runs the whole list in the simulator and the list ``dv/tests/regress_vl.list``
-in Verilator. ``make test`` last gave 138 passed, 0 failed, with the four
-runs of ``switch_pruned`` and ``switch_policy`` failing as known issues
-(Section 6). The cover points
+in Verilator. ``make test`` last gave 157 passed, 0 failed, with no known
+failure, in the CI entry point on a clean clone. The cover points
 of the test plan (MB types, every I4, I16 and chroma mode chosen, QP 0 and
 51, widths 4 and 256, slices starting mid-row, a stall on the last MB, a
 commit at picture start, every error flag and an abort marker) are counted by
