@@ -217,7 +217,7 @@ margin is small (1.0290 against 1.03), and other content may land above it.
 
 | Issue | Reason |
 |---|---|
-| Clock missed in synthesis | The whole-design layout estimate misses 1.876 ns by 79 ps. Its latest path runs from the chroma cost of tq_inter (`inter_c_cost`) through the saturating 32-bit sum of the MB decision into `mb_cost_i16` of tq_cost_mb. Before the range check of the inverse transform's stage 7 moved onto the carry-save pair and the SSD took registered differences, the same run missed by 256 ps on that range check (`sum_p6` to `fits_p7`). Synthesis gives the same netlist for the same text, but a small change of the text draws the gates anew, so a change away from the latest path can move the estimate by about 100 ps either way (registering `inter_c_cost` in tq_cost gave -178 ps with the lambda-rate product of tq_inter_fin as the latest path, and was not kept). The ideal-clock worst path before repair is -408 ps, in the neighbor unit's write-back state. |
+| Clock missed in synthesis | The whole-design layout estimate misses 1.876 ns by 167 ps on the released RTL (`make synth`). Its worst paths before repair are the fan-out of the stage-2 slot select of tq_pre into the predictor and the inter unit (-391 ps), the issue position of tq_cost into the predictor (-333 ps), and the lambda-rate products of tq_cost_i16 (-330 ps) and tq_inter_fin (-258 ps). The stage-7 range check of the inverse transform, the TQR issue path and the SSD input were moved in the RTL this release, which took the estimate from -256 ps to -79 ps. Synthesis gives the same netlist for the same text, but a small change of the text draws the gates anew and moved the estimate by about 100 ps either way, and the working-set and stage-1 abort changes that followed gave -167 ps. Synthesis merges the duplicated slot-select flops of tq_pre, so their fan-out is not split as the RTL intends. After these attempts the miss is listed, and the remaining paths are not fixed. |
 | Port reference register | The port delays count from the first register that the timer lists. The units have no clock gate, so every register sits at a leaf of one balanced tree (7.8 ps of skew in tq_pool), but a register behind a gate would make every port of its unit late by the gate's delay. |
 | Sign-off runs not done | KLayout's DRC did not finish on any unit, because the deck's latch-up rule ran for over 80 minutes on tq_ipred without finishing (`make pnr-drc`). LVS cannot run for ASAP7 with the installed tools, because neither the stock flow nor the kit has an LVS deck for KLayout, Magic or Netgen. The equivalence check of the routed tq_regs netlist with the four-lane table RAM (`make eq UNIT=tq_regs`) was stopped after 25 minutes without an answer, so it counts as failed until it is run to its end. An equivalence check of the whole-design netlist and gate-level runs with timing were not run. The gate-level runs are zero-delay. |
 | Blind spots of the DRC deck | The deck cannot see inside the RAM macros, which are abstracts, or the unit's pins on datatype 251, and on test shapes it missed 10 nm gaps between 18 nm wires on M1, M2 and M3 while it flagged them on M4 and M5. |
@@ -226,5 +226,10 @@ margin is small (1.0290 against 1.03), and other content may land above it.
 | A misplaced MB sets CAND_MISSING | A malformed MB of another stream that is dropped can also set CAND_MISSING; the specification leaves this open. |
 | Layout figures older than the TQR loop | The `make pnr`, `make eq-all` and `make gls` figures of Table 1 and Table 3 were measured before the stage-7 range check and the stage-10 differences of the TQR loop changed, and were not run again since. |
 | Mutant table changed since the last full run | The stage-7 change removed the line of m29, so m29 left the table and m45 was drawn in the same file. m45 widens a sign-extension replication that the assignment truncates back to the same bits, so it cannot change the design. `make mutants MUTANT_UNITS=tqr,inter` killed m04, m06, m28, m30 and m32. m45 passed its test as expected, and its equivalence proof (proofs table) was stopped after 19 minutes in the partition step, so the run reports m45 as survived and it stands undecided. The full `make mutants` was not run again. |
-| Flop copies merged in synthesis | Synthesis merges a flop that always equals another, so the stage-2 slot copies of tq_pre (`s2_slot_*_q`) reach the netlist as one flop, `s2_slot_ws_q`, and do not split the select fan-out as intended. Keeping them would need a synthesis setting that also keeps constant registers, which was not tried. |
+| Flop copies merged in synthesis | Synthesis merges a flop that always equals another, so the stage-2 slot copies of tq_pre (`s2_slot_*_q`) reach the netlist as one flop, `s2_slot_ws_q`, and do not split the select fan-out as intended (-391 ps before repair). Keeping them would need a synthesis setting that also keeps constant registers, which was not tried. |
+| Fetch restart reached only by the unit bench | A new start in the slot whose working set is still being fetched cancels that fetch (design review, Table 5, row 27). `table_traffic` cuts pictures after one MB but the next MB still starts 78 to 80 cycles later, after the fetch has ended, so only `tb_regs` reaches the cancel. |
+| Held-back stage-1 abort reached only by the unit bench | A stage-1 abort request that meets an ABORT write waits a cycle and keeps the generation of the cycle it was raised in. Only `tb_regs` (`test_restart_abort`) and the bound checker reach this case. |
+| New stage-1 abort path | A misplaced or restarting descriptor now raises its abort in the cycle it is taken, which adds a path from the source buffer through stage 1 into the open-picture registers of tq_regs (-162 ps before repair in a synthesis of that change). |
+| Banks of aborted MBs unchecked | The scoreboard leaves a bank that only aborted MBs hold out of its reject check, because the cycle in which the engine drops them is not visible at the ports. A bank released too early by an aborted MB that had started its packet would not be caught. |
+| A stray MB of a closed picture waits for a group | A misplaced MB whose picture has already closed is dropped only when a candidate group arrives for it, as before. |
 | Area | The pool holds about 77,000 flops and the working set about 14,000, as the microarchitecture specifies. |
