@@ -897,21 +897,21 @@ were not checked by hand.
 7.6 Last run
 ------------
 
-``make mutants`` in the CI entry point, with eight jobs on an 8-core machine,
-ran all 36 rows of the table as it then stood. It killed 32 rows, proved 2
-equivalent (m02 and m23) and left 2 waived (m14 and m22), with no survivor,
-no build error and no line gone. Before that run, rows whose text had moved
-with the registered ports and the shared transform modules were moved to
-their new lines, m25 to m27 left the table because the reset gates they
-planted into were replaced by the input buffers, and m42 to m44 were drawn in
-their place. m32 now names ``mvp_neighbors``, because the random streams of
-``rand_inter`` changed and no longer reach its case.
+The move of the stage-7 range check of the inverse transform onto the
+carry-save pair removed the line of m29 (a ``qdiv`` case of the old check),
+so m29 left the table, and m45 was drawn as a data row over
+``tq_tqr_inv.v``. m45 widens a sign-extension replication that the
+assignment truncates to the same bits, so it cannot change the design. Its
+eqy proof treats the shared arithmetic modules (``tq_csa_tree``,
+``tq_add_prefix``, ``tq_transform_pass``) as black boxes, which the line does
+not reach, and runs on four jobs. The stage-1 abort changes moved m20, m33
+and m34 within ``tq_pre.v``, and they were renumbered.
 
-After the table RAM change, ``make mutants MUTANT_UNITS=regs`` ran the three
-regs rows (m23, m46 and m47) alone. It proved m23 equivalent, killed m47 and
-left m46 waived. The other rows were not run again. The 18 control rows and
-18 data rows are spread over all units. Table 9 gives every row of the
-current table, the regs rows from their later run.
+``make mutants`` in the CI entry point, with eight jobs on an 8-core machine,
+ran all 36 rows of the current table. It killed 31 rows, proved 3 equivalent
+(m02, m23 and m45) and left 2 waived (m14 and m46), with no survivor, no
+build error and no line gone. The 18 control rows and 18 data rows are
+spread over all units. Table 9 gives every row.
 
 Table 9. Mutant results of the last run.
 
@@ -936,7 +936,6 @@ m18  pool  data    top:abort_lag                    killed
 m20  pre   control top:abort_lag                    killed
 m23  regs  data    unit:dv/unit/regs/tb_regs.f      equivalent
 m28  tqr   control unit:dv/unit/tqr/tb_tqr.f        killed
-m29  tqr   data    unit:dv/unit/tqr/tb_tqr.f        killed
 m30  tqr   data    unit:dv/unit/tqr/tb_tqr.f        killed
 m31  cost  data    unit:dv/unit/cost/tb_cost_rate.f killed
 m32  inter data    top:mvp_neighbors                killed
@@ -952,6 +951,7 @@ m41  cost  control unit:dv/unit/cost/tb_cost_seq.f  killed
 m42  axis  control top:rand_inter                   killed
 m43  axis  control top:rand_inter                   killed
 m44  axis  control top:rand_inter                   killed
+m45  tqr   data    unit:dv/unit/tqr/tb_tqr.f        equivalent
 m46  regs  control unit:dv/unit/regs/tb_regs.f      waived
 m47  regs  data    unit:dv/unit/regs/tb_regs.f      killed
 ==== ===== ======= ================================ ==========
