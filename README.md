@@ -116,8 +116,8 @@ and cover task and the tq_regs_dq proof were run again, and they passed.
 | Input bubbles per switch on the last MB with an output stalled, 64 pixels wide | at most 40 | 2 in each of the three switches of both seeds | `make test-one TEST=switch_last_mb` |
 | Clock, ASAP7 RVT slow corner, 1.876 ns, whole design | met | missed by 79 ps in synthesis's layout estimate | `make synth` |
 | Cells and area, whole design | none | 646,301 cells (166,544 flops), 114,273 um2 with 24 one-port macros | `make synth` |
-| Layout of nine units at 1.876 ns, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | met on all nine; worst WC setup +21.4 ps (tq_cost, with the earlier port delays), worst BC hold +5.0 ps (tq_inter) | `make pnr`, run unit by unit |
-| Routed unit netlists against RTL | equivalent | all nine proved equivalent; the routed tq_regs with the four-lane table RAM not decided | `make eq`, run unit by unit |
+| Layout of nine units at 1.876 ns, WC and BC, RTL of commit b2946d2 | every net routed, no DRC violation, no negative setup or hold slack | met on eight; tq_cost has every net routed and no negative slack, but 100 router DRC violations; worst WC setup +31.4 ps (tq_pool), worst BC hold +4.8 ps (tq_inter) | `make pnr`, run unit by unit |
+| Routed unit netlists against RTL of commit b2946d2 | equivalent | eight proved equivalent (tq_cost on its layout with the DRC violations); tq_regs stopped after 31 minutes without an answer | `make eq`, run unit by unit |
 | KLayout DRC of unit layouts, stock flow's ASAP7 deck | none set; `pnr/report.py` fails on any violation | not finished on any unit (latch-up rule, see Known issues) | `make pnr-drc` |
 | Synthesized netlist, `clip_i` seed 1 | pass | 8,342 checks passed, 36 MBs compared | `make gls` |
 | Synthesized netlist from X through reset | every control output known | 432 checks passed | `make gls` |
@@ -151,30 +151,46 @@ uncertainty. Every port has input and output delays of 30% (maximum) and 5%
 (minimum) of the period, because a unit port faces another unit. The delays
 count from the arrival of the clock at one register of the unit, in each
 corner, because the registers of the neighbouring unit sit behind a tree of
-about the same depth. Table 3 gives the units laid out.
+about the same depth.
 
-| Unit | Cells after layout | Area (um2) | Macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) |
-|---|---|---|---|---|---|---|---|
-| tq_tqr | 130,984 | 16,221 | 0 | +251.3 | +26.5 | +775.6 | +5.3 |
-| tq_ipred | 19,165 | 2,420 | 0 | +143.0 | +41.8 | +723.3 | +6.5 |
-| tq_nbr | 19,018 | 7,592 | 4 line buffers | +195.4 | +51.9 | +450.5 | +6.3 |
-| tq_out | 10,767 | 1,278 | 0 | +581.0 | +48.5 | +646.7 | +6.2 |
-| tq_pre | 48,907 | 7,750 | 4 candidate slots | +139.2 | +23.5 | +418.0 | +6.9 |
-| tq_regs | 88,226 | 25,723 | 4 table RAM | +211.5 | +58.3 | +461.4 | +6.7 |
-| tq_cost (with its tq_tqr) | 227,173 | 26,874 | 0 | +21.4 | +62.5 | +489.7 | +9.4 |
-| tq_pool | 343,399 | 46,910 | 0 | +31.4 | +35.1 | +345.4 | +6.5 |
-| tq_inter | 165,346 | 19,969 | 0 | +97.3 | +46.8 | +452.8 | +5.0 |
+Every row of Table 3 holds for the RTL of commit b2946d2. tq_tqr, tq_cost,
+tq_inter, tq_nbr, tq_pre and tq_regs were laid out on that RTL. tq_ipred,
+tq_out and tq_pool were laid out on an earlier commit, and their RTL has not
+changed since, except for four table constants added to the shared
+definitions, which they do not use. Table 3 gives the units laid out.
 
-Every net of the nine units is routed with no violation from the detailed
-router, and each routed netlist was proved equivalent to its RTL (`make
-eq`). tq_cost was laid out with the earlier port delays, which counted from
-the clock source.
+| Unit | Cells after layout | Area (um2) | Macros | Router DRC violations | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) |
+|---|---|---|---|---|---|---|---|---|
+| tq_tqr | 132,173 | 16,423 | 0 | 0 | +270.5 | +33.5 | +779.5 | +5.4 |
+| tq_ipred | 19,165 | 2,420 | 0 | 0 | +143.0 | +41.8 | +723.3 | +6.5 |
+| tq_nbr | 19,018 | 7,592 | 4 line buffers | 0 | +195.4 | +51.9 | +450.5 | +6.3 |
+| tq_out | 10,767 | 1,278 | 0 | 0 | +581.0 | +48.5 | +646.7 | +6.2 |
+| tq_pre | 49,144 | 7,766 | 4 candidate slots | 0 | +126.4 | +32.8 | +427.6 | +6.6 |
+| tq_regs | 91,762 | 26,171 | 4 table RAM lanes | 0 | +193.4 | +36.3 | +435.2 | +6.6 |
+| tq_cost (with its tq_tqr) | 210,016 | 25,269 | 0 | 100 | +80.0 | +28.0 | +517.7 | +8.1 |
+| tq_pool | 343,399 | 46,910 | 0 | 0 | +31.4 | +35.1 | +345.4 | +6.5 |
+| tq_inter | 166,676 | 20,140 | 0 | 0 | +53.9 | +39.3 | +501.1 | +4.8 |
+
+Every net of the nine units is routed, and every unit except tq_cost is
+free of violations from the detailed router. The routed netlists of eight
+units were proved equivalent to their RTL (`make eq`). The check of tq_regs,
+with the four-lane table RAM, was stopped after 31 minutes of search without
+an answer, so it counts as failed until it is run to its end.
 
 tq_cost has about 11,600 ports, more than the edge of its die holds with a
 pin on every second track, so its pins take every track. A first run, on
 the RTL before the stage-7 fix, missed hold at BC by 5.1 ps on a
 flop-to-flop path in the forward transform after routing, so tq_cost
-repairs hold with 15 ps of margin instead of 5 ps.
+repairs hold with 15 ps of margin instead of 5 ps. On the RTL of commit
+b2946d2 the detailed router leaves 100 cut-spacing violations (51 on V3, 49
+on V4) within 0.4 um of the right edge of the die, where it reports more
+nets than tracks. Every one lies on a pool write-back input (`pool_wb_*`),
+which tq_cost passes straight to a `cost_wb_*` output, and the pin placer
+puts the two pins of each such net on adjacent M4 tracks (48 nm apart). A
+second run with the die enlarged from 45% to 36% utilization still left 74
+violations on the same nets, at the left edge, and lost 47 ps of WC setup,
+so it was not kept. The earlier layout of tq_cost, on the RTL before the
+issue-path and SSD changes and with the earlier port delays, routed clean.
 
 `make pnr-drc UNIT=name` runs the stock flow's KLayout DRC deck for ASAP7
 on the final GDS of a unit. The deck works hierarchically, and its
@@ -218,12 +234,13 @@ margin is small (1.0290 against 1.03), and other content may land above it.
 |---|---|
 | Clock missed in synthesis | The whole-design layout estimate misses 1.876 ns by 79 ps. Its latest path runs from the chroma cost of tq_inter (`inter_c_cost`) through the saturating 32-bit sum of the MB decision into `mb_cost_i16` of tq_cost_mb. Before the range check of the inverse transform's stage 7 moved onto the carry-save pair and the SSD took registered differences, the same run missed by 256 ps on that range check (`sum_p6` to `fits_p7`). Synthesis gives the same netlist for the same text, but a small change of the text draws the gates anew, so a change away from the latest path can move the estimate by about 100 ps either way (registering `inter_c_cost` in tq_cost gave -178 ps with the lambda-rate product of tq_inter_fin as the latest path, and was not kept). The ideal-clock worst path before repair is -408 ps, in the neighbor unit's write-back state. |
 | Port reference register | The port delays count from the first register that the timer lists. The units have no clock gate, so every register sits at a leaf of one balanced tree (7.8 ps of skew in tq_pool), but a register behind a gate would make every port of its unit late by the gate's delay. |
-| Sign-off runs not done | KLayout's DRC did not finish on any unit, because the deck's latch-up rule ran for over 80 minutes on tq_ipred without finishing (`make pnr-drc`). LVS cannot run for ASAP7 with the installed tools, because neither the stock flow nor the kit has an LVS deck for KLayout, Magic or Netgen. The equivalence check of the routed tq_regs netlist with the four-lane table RAM (`make eq UNIT=tq_regs`) was stopped after 25 minutes without an answer, so it counts as failed until it is run to its end. An equivalence check of the whole-design netlist and gate-level runs with timing were not run. The gate-level runs are zero-delay. |
+| Sign-off runs not done | KLayout's DRC did not finish on any unit, because the deck's latch-up rule ran for over 80 minutes on tq_ipred without finishing (`make pnr-drc`). LVS cannot run for ASAP7 with the installed tools, because neither the stock flow nor the kit has an LVS deck for KLayout, Magic or Netgen. The equivalence check of the routed tq_regs netlist with the four-lane table RAM (`make eq UNIT=tq_regs`) was stopped without an answer after 25 minutes in one run and 31 minutes in another, so it counts as failed until it is run to its end. An equivalence check of the whole-design netlist and gate-level runs with timing were not run. The gate-level runs are zero-delay. |
 | Blind spots of the DRC deck | The deck cannot see inside the RAM macros, which are abstracts, or the unit's pins on datatype 251, and on test shapes it missed 10 nm gaps between 18 nm wires on M1, M2 and M3 while it flagged them on M4 and M5. |
 | Cost-ratio margin | The pruned policy is within 3% on the test clips only with the recommended thresholds, which were chosen on those clips. With the neighbor-mode exit on, no setting came within 3%. |
 | Waived deliberate test bugs | m14 (the marker count at which descriptors are held, which the specification does not fix) and m46 (a reset value that every launch overwrites before it is read, which the equivalence checker cannot prove because it compares next-state logic under reset). |
 | A misplaced MB sets CAND_MISSING | A malformed MB of another stream that is dropped can also set CAND_MISSING; the specification leaves this open. |
-| Layout figures older than the TQR loop | The `make pnr`, `make eq-all` and `make gls` figures of Table 1 and Table 3 were measured before the stage-7 range check and the stage-10 differences of the TQR loop changed, and were not run again since. |
+| Router DRC of tq_cost | On the RTL of commit b2946d2 the detailed router leaves 100 cut-spacing violations on V3 and V4 at one edge of the tq_cost die, all on the pool write-back inputs that pass straight through to outputs (`make pnr-unit UNIT=tq_cost`). A larger die moved them to another edge and left 74. |
+| Gate-level figures older than the TQR loop | The `make gls` figures of Table 1 were measured before the stage-7 range check and the stage-10 differences of the TQR loop changed, and were not run again since. |
 | Mutant table changed since the last full run | The stage-7 change removed the line of m29, so m29 left the table and m45 was drawn in the same file. m45 widens a sign-extension replication that the assignment truncates back to the same bits, so it cannot change the design. `make mutants MUTANT_UNITS=tqr,inter` killed m04, m06, m28, m30 and m32. m45 passed its test as expected, and its equivalence proof (proofs table) was stopped after 19 minutes in the partition step, so the run reports m45 as survived and it stands undecided. The full `make mutants` was not run again. |
 | Flop copies merged in synthesis | Synthesis merges a flop that always equals another, so the stage-2 slot copies of tq_pre (`s2_slot_*_q`) reach the netlist as one flop, `s2_slot_ws_q`, and do not split the select fan-out as intended. Keeping them would need a synthesis setting that also keeps constant registers, which was not tried. |
 | Area | The pool holds about 77,000 flops and the working set about 14,000, as the microarchitecture specifies. |
