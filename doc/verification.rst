@@ -1052,22 +1052,20 @@ It fails when a run fails, when lines or branches are below 90%, when a cover
 point is missed, when the report is missing or holds a line it cannot read,
 and when an exclusion has no reason or its range has moved.
 
-Table 11 gives the figures of the last run, on the RTL that includes the
-pruned-policy units.
+Table 11 gives the figures of the last run, in the CI entry point on the
+released RTL.
 
 Table 11. Coverage of ``rtl/core``.
 
 ================ ======== ========================= ==================
 Figure           Target   Measured                  Run
 ================ ======== ========================= ==================
-Lines            90%      99.4% (3,669 of 3,691)    ``make coverage``
-Branches         90%      98.8% (1,836 of 1,859)    ``make coverage``
+Lines            90%      99.4% (3,681 of 3,704)    ``make coverage``
+Branches         90%      98.7% (1,864 of 1,889)    ``make coverage``
 Test-plan points all 41   41 of 41                  ``make coverage``
 ================ ======== ========================= ==================
 
-The run took 16 minutes of wall time with two jobs, 10 of them for the
-build, on a machine loaded by other work. Every run of the lists passed, the
-pruned-policy runs included. The most missed lines are in ``tq_nbr`` (7, the
+Every run of the lists passed. The most missed lines are in ``tq_nbr`` (7, the
 forwarding of a write-back into the top-row registers), ``tq_cost_ctrl``
 (4, the stage-2 drop of an aborted MB), ``tq_out`` (4, the stage-3 drop of
 an aborted MB, which the formatter's cover task reaches) and ``tq_tqr_dc``

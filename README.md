@@ -96,12 +96,12 @@ are run outside CI.
 Table 1 gives the figures measured on the design as it stands. Each names
 the make target that measured it. Cycle figures are the steady interval
 between records with no backpressure and no input gaps.
-The synthesis, gate-level, layout, proof, coverage and mutant figures were
-measured on the released RTL. The cycle and switch figures were measured
-before the last change to stage-1 error handling (aborts at misplaced
-descriptors, framing checks of I-picture groups), which no timed path of
-those tests takes, and `make ratio` before the four-lane table RAM; the
-regression in CI runs the same tests on the released RTL.
+Every figure of Table 1 was measured on the released RTL, except the figures
+of `make ratio`, which were measured before the four-lane table RAM and the
+stage-1 error-handling changes, and the figures of `switch_policy`,
+`switch_pruned` and `switch_last_mb`, which were measured before the
+stage-1 error-handling changes and passed again in the CI run of `make test`
+on the released RTL.
 
 | Figure | Target | Measured | Target run |
 |---|---|---|---|
@@ -124,7 +124,7 @@ regression in CI runs the same tests on the released RTL.
 | Synthesized netlist, `clip_i` seed 1 | pass | 8,009 checks passed, 36 MBs compared | `make gls` |
 | Synthesized netlist from X through reset | every control output known | 432 checks passed | `make gls` |
 | Formal proofs | proved | all 5 proofs unbounded, 5 cover tasks reached | `make formal` |
-| Line and branch coverage of `rtl/core` | 90% | 99.0% lines, 98.7% branches, 41 of 41 test-plan cover points | `make coverage` |
+| Line and branch coverage of `rtl/core` | 90% | 99.4% lines (3,681 of 3,704), 98.7% branches (1,864 of 1,889), 41 of 41 test-plan cover points | `make coverage` |
 | Deliberate test bugs | every row killed or proved equivalent, at most 2 waived | 36 rows: 31 killed, 3 proved equivalent (m02, m23, m45), 2 waived (m14, m46) | `make mutants` |
 
 Table 2 gives cells, flops and area per unit from the whole-design synthesis
