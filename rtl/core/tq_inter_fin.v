@@ -71,7 +71,10 @@ module tq_inter_fin (
   localparam integer NZ_ALL_W = ALL_BLKS * TQ_NZ_BITS;
   localparam integer NZ_LUMA_W = LUMA_BLKS * TQ_NZ_BITS;
   localparam integer NZ_CHROMA_W = CHROMA_BLKS * TQ_NZ_BITS;
-  localparam integer LR_W = TQ_LAMBDA_BITS + TQ_RATE_BITS - TQ_LR_SHIFT;
+  localparam integer LR_FULL_W = TQ_LAMBDA_BITS + TQ_RATE_BITS;
+  localparam integer LR_LEVELS = 6;
+  localparam integer J_W = LR_FULL_W + 1;
+  localparam integer J_LEVELS = 6;
 
   // steps: luma rows 0 to 3, then Cb and Cr
   localparam [2:0] STEP_CB = 3'd4;
@@ -156,21 +159,18 @@ module tq_inter_fin (
   // ---------------------------------------------------------------------------
   reg [FIN_ST_W-1:0] fin_st;
   reg [TQ_RATE_BITS-1:0] fin_rate_p2;
-  wire [TQ_LAMBDA_BITS+TQ_RATE_BITS-1:0] lr_full = ws_lambda * fin_rate_p2;
+  reg [TQ_LAMBDA_BITS-1:0] fin_lambda;
 
   assign fin_release = (fin_st == FIN_PICK);
 
   reg [2:0] fin_step;
   reg fin_step_first;
-  reg [LR_W-1:0] fin_lr_p2;
+  reg [LR_FULL_W-1:0] fin_lr_sum_p2;
+  reg [LR_FULL_W-1:0] fin_lr_carry_p2;
   reg [TQ_COST_BITS-1:0] fin_j_p2;
 
   wire [32*TQ_NZ_BITS-1:0] counts_pad = {{((32 - ALL_BLKS) * TQ_NZ_BITS) {1'b0}}, job_tc};
 
-  // product bits below the shift and the index padding are not used
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = ^{lr_full[TQ_LR_SHIFT-1:0], counts_pad[32*TQ_NZ_BITS-1:NZ_ALL_W]};
-  /* verilator lint_on UNUSEDSIGNAL */
   wire fin_inter = job_inter;
   wire [1:0] fin_idx = job_idx;
   wire [1:0] fin_shape = job_shape;
@@ -289,8 +289,66 @@ module tq_inter_fin (
   wire [TQ_RATE_BITS-1:0] rate_addend = token_valid_p3 ?
       {{(TQ_RATE_BITS - 10) {1'b0}}, token_sum_p3} : mode_rate_p1;
   wire rate_step = token_valid_p3 || (fin_st == FIN_TOKEN && fin_step_first);
-  wire [TQ_COST_BITS:0] j_sum = {{(TQ_COST_BITS + 1 - TQ_SSD_BITS) {1'b0}}, job_ssd} +
-      {{(TQ_COST_BITS + 1 - LR_W) {1'b0}}, fin_lr_p2};
+
+  // Lambda-rate product in carry-save form, one row per rate bit. Its carry
+  // chain is the J adder of the next state.
+  wire [TQ_RATE_BITS*LR_FULL_W-1:0] lr_rows;
+  wire [LR_FULL_W-1:0] lr_sum;
+  wire [LR_FULL_W-1:0] lr_carry;
+  genvar r;
+
+  generate
+    for (r = 0; r < TQ_RATE_BITS; r = r + 1) begin : g_lr_row
+      assign lr_rows[r*LR_FULL_W+:LR_FULL_W] =
+          fin_rate_p2[r] ? ({{TQ_RATE_BITS{1'b0}}, fin_lambda} << r) : {LR_FULL_W{1'b0}};
+    end
+  endgenerate
+
+  tq_csa_tree #(
+      .ROWS  (TQ_RATE_BITS),
+      .WIDTH (LR_FULL_W),
+      .LEVELS(LR_LEVELS)
+  ) u_lr_csa (
+      .rows (lr_rows),
+      .sum  (lr_sum),
+      .carry(lr_carry)
+  );
+
+  // J = SSD + (product >> 4), formed as (16 SSD + sum + carry) >> 4. The SSD
+  // stays below 2^26 and the product below 2^32, so the total fits J_W bits
+  // and J never saturates.
+  wire [3*J_W-1:0] j_rows = {
+    {1'b0, fin_lr_carry_p2},
+    {1'b0, fin_lr_sum_p2},
+    {{(J_W - TQ_SSD_BITS - TQ_LR_SHIFT) {1'b0}}, job_ssd, {TQ_LR_SHIFT{1'b0}}}
+  };
+  wire [J_W-1:0] j_sum;
+  wire [J_W-1:0] j_carry;
+  wire [J_W-1:0] j_total;
+
+  tq_csa_tree #(
+      .ROWS  (3),
+      .WIDTH (J_W),
+      .LEVELS(1)
+  ) u_j_csa (
+      .rows (j_rows),
+      .sum  (j_sum),
+      .carry(j_carry)
+  );
+
+  tq_add_prefix #(
+      .WIDTH (J_W),
+      .LEVELS(J_LEVELS)
+  ) u_j_add (
+      .a  (j_sum),
+      .b  (j_carry),
+      .sum(j_total)
+  );
+
+  // J bits below the shift and the index padding are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = ^{j_total[TQ_LR_SHIFT-1:0], counts_pad[32*TQ_NZ_BITS-1:NZ_ALL_W]};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // job results
   wire [NZ_CHROMA_W-1:0] fin_c_nz = job_tc[NZ_ALL_W-1:NZ_LUMA_W];
@@ -430,6 +488,7 @@ module tq_inter_fin (
 
   // rate, lambda-rate and J
   always @(posedge clk) begin
+    if (fin_st == FIN_RATE) fin_lambda <= ws_lambda;
     if (fin_st == FIN_INIT) begin
       fin_rate_p2 <= rate_add(job_rest, job_dcr);
     end else if (rate_step) begin
@@ -437,8 +496,9 @@ module tq_inter_fin (
     end
     mode_rate_p1 <= mvd_rate + {{(TQ_RATE_BITS - 8) {1'b0}}, mode_bits};
     token_sum_p3 <= step_sum;
-    fin_lr_p2 <= lr_full[TQ_LAMBDA_BITS+TQ_RATE_BITS-1:TQ_LR_SHIFT];
-    fin_j_p2 <= j_sum[TQ_COST_BITS] ? {TQ_COST_BITS{1'b1}} : j_sum[TQ_COST_BITS-1:0];
+    fin_lr_sum_p2 <= lr_sum;
+    fin_lr_carry_p2 <= lr_carry;
+    fin_j_p2 <= {{(TQ_COST_BITS - J_W + TQ_LR_SHIFT) {1'b0}}, j_total[J_W-1:TQ_LR_SHIFT]};
   end
 
   // best chroma mode and best candidate
