@@ -715,3 +715,32 @@ and the clip selects -src or 255 - src in its place, so the SSD squares a
 registered difference. tq_cost reads the source block from the buffer in
 issue stage 1 and registers it for the TQR and SATD inputs. The buffer's
 stage-2 slot changes only between MBs, so the early read sees the same MB.
+
+Every lambda-rate product has a stage that holds the multiplier alone, as
+the quantizer multiply does. It starts at two flops, the rate and a copy of
+``ws_lambda`` that the unit loads with it, so the slot mux of the working set
+stays out of the stage. It ends in flops that hold the product in
+carry-save form, a sum and a carry word, and the carry chain is the adder of
+the next stage. Table 15 lists the stages.
+
+Table 15. Lambda-rate stages.
+
+============= ============================ ============================ ============================
+Unit          Operand flops                Product flops                Next stage
+============= ============================ ============================ ============================
+tq_cost_i16   ``lambda_p2``, ``rate_p2``   ``lr_sum_p3``,               J (``final_cost_p4``)
+                                           ``lr_carry_p3``
+tq_cost_i4    ``lr_lambda``, ``lr_rate``   ``mb_lr_sum``,               carry chain, store into
+                                           ``mb_lr_carry``              ``mode_lr``
+tq_cost_ctrl  ``mb_lambda``,               ``lr_sum_q``, ``lr_carry_q`` carry chain (``lr_mb_i4``)
+              ``mb_i4_type_bits``
+tq_inter_fin  ``fin_lambda``,              ``fin_lr_sum_p2``,           J (``fin_j_p2``)
+              ``fin_rate_p2``              ``fin_lr_carry_p2``
+============= ============================ ============================ ============================
+
+J is formed as (16 SSD + sum + carry) >> 4, which equals SSD + (lambda x rate
+>> 4) exactly. The SSD is below 2^26 and the product below 2^32, so the add
+is 33 bits wide and J never reaches the saturation of the cost sums. The I4
+store and ``lr_mb_i4`` come one cycle later than a single-stage product would
+give them, which is still ahead of the SSD of the same mode and of the first
+read of ``lr_mb_i4`` after the I16 modes.

@@ -50,7 +50,11 @@ module tq_cost_ctrl (
 
   localparam integer I16_MODES = 4;
   localparam integer COST_W = TQ_COST_BITS;
-  localparam integer LR_FULL_W = TQ_LAMBDA_BITS + TQ_RATE_BITS;
+  localparam integer LAMBDA_W = TQ_LAMBDA_BITS;
+  localparam integer TYPE_W = 8;
+  localparam integer LR_MB_W = LAMBDA_W + TYPE_W;
+  localparam integer LR_LEVELS = 4;
+  localparam integer LR_ADD_LEVELS = 5;
   localparam integer MBI16_LSB = 24;
   localparam integer MBI4_LSB = 16;
   localparam integer THR2_EARLY = 0;
@@ -203,16 +207,17 @@ module tq_cost_ctrl (
   // ===========================================================================
   // Per-MB setup
   // ===========================================================================
-  wire                    avail_a = nbr_avail[TQ_AV_LEFT];
-  wire                    avail_b = nbr_avail[TQ_AV_TOP];
-  wire                    avail_d = nbr_avail[TQ_AV_TOPLEFT];
+  wire                   avail_a = nbr_avail[TQ_AV_LEFT];
+  wire                   avail_b = nbr_avail[TQ_AV_TOP];
+  wire                   avail_d = nbr_avail[TQ_AV_TOPLEFT];
 
-  wire    [          3:0] i16_avail = {avail_a && avail_b && avail_d, 1'b1, avail_a, avail_b};
-  wire    [LR_FULL_W-1:0] lr_mb_full = ws_lambda * {8'd0, ws_modebits0[MBI4_LSB+:8]};
+  wire    [         3:0] i16_avail = {avail_a && avail_b && avail_d, 1'b1, avail_a, avail_b};
+  reg     [LAMBDA_W-1:0] mb_lambda;
+  reg     [  TYPE_W-1:0] mb_i4_type_bits;
 
-  reg     [          7:0] list_next;
-  reg     [          2:0] list_fill;
-  integer                 m;
+  reg     [         7:0] list_next;
+  reg     [         2:0] list_fill;
+  integer                m;
 
   // Available I16 modes, packed in ascending order
   always @(*) begin
@@ -237,13 +242,51 @@ module tq_cost_ctrl (
     end
   end
 
+  // The I4 mb_type product, in carry-save form in the stage after the setup
+  // and summed in the next. lr_mb_i4 is read only once the I16 modes are done.
+  wire [TYPE_W*LR_MB_W-1:0] lr_rows;
+  wire [       LR_MB_W-1:0] lr_sum;
+  wire [       LR_MB_W-1:0] lr_carry;
+  wire [       LR_MB_W-1:0] lr_total;
+  reg  [       LR_MB_W-1:0] lr_sum_q;
+  reg  [       LR_MB_W-1:0] lr_carry_q;
+  genvar r;
+
+  generate
+    for (r = 0; r < TYPE_W; r = r + 1) begin : g_lr_row
+      assign lr_rows[r*LR_MB_W+:LR_MB_W] =
+          mb_i4_type_bits[r] ? ({{TYPE_W{1'b0}}, mb_lambda} << r) : {LR_MB_W{1'b0}};
+    end
+  endgenerate
+
+  tq_csa_tree #(
+      .ROWS  (TYPE_W),
+      .WIDTH (LR_MB_W),
+      .LEVELS(LR_LEVELS)
+  ) u_lr_csa (
+      .rows (lr_rows),
+      .sum  (lr_sum),
+      .carry(lr_carry)
+  );
+
+  tq_add_prefix #(
+      .WIDTH (LR_MB_W),
+      .LEVELS(LR_ADD_LEVELS)
+  ) u_lr_add (
+      .a  (lr_sum_q),
+      .b  (lr_carry_q),
+      .sum(lr_total)
+  );
+
   always @(posedge clk) begin
     if (mb_setup) begin
-      lr_mb_i4 <= {
-        {(COST_W - LR_FULL_W + TQ_LR_SHIFT) {1'b0}}, lr_mb_full[LR_FULL_W-1:TQ_LR_SHIFT]
-      };
-      mb_i16_bits <= {8'd0, ws_modebits0[MBI16_LSB+:8]};
+      mb_lambda       <= ws_lambda;
+      mb_i4_type_bits <= ws_modebits0[MBI4_LSB+:TYPE_W];
+      mb_i16_bits     <= {8'd0, ws_modebits0[MBI16_LSB+:8]};
     end
+    lr_sum_q   <= lr_sum;
+    lr_carry_q <= lr_carry;
+    lr_mb_i4   <= {{(COST_W - LR_MB_W + TQ_LR_SHIFT) {1'b0}}, lr_total[LR_MB_W-1:TQ_LR_SHIFT]};
   end
 
   // MB policy, whose exits apply only in the pruned policy
@@ -262,7 +305,7 @@ module tq_cost_ctrl (
   // Product bits below the shift, the I4 mode-bit fields and the THR2 bits
   // above the two enables are not used here
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = ^{lr_mb_full[TQ_LR_SHIFT-1:0], ws_modebits0[MBI4_LSB-1:0], ws_thr2[31:2]};
+  wire unused_ok = ^{lr_total[TQ_LR_SHIFT-1:0], ws_modebits0[MBI4_LSB-1:0], ws_thr2[31:2]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign mb_setup  = (mb_state == ST_START);

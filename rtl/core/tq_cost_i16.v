@@ -68,7 +68,11 @@ module tq_cost_i16 (
   localparam integer RATE_W = TQ_RATE_BITS;
   localparam integer COST_W = TQ_COST_BITS;
   localparam integer SSD_W = TQ_SSD_BITS;
+  localparam integer LAMBDA_W = TQ_LAMBDA_BITS;
   localparam integer LR_FULL_W = TQ_LAMBDA_BITS + TQ_RATE_BITS;
+  localparam integer LR_LEVELS = 6;
+  localparam integer J_W = LR_FULL_W + 1;
+  localparam integer J_LEVELS = 6;
   localparam [RATE_W-1:0] RATE_MAX = {RATE_W{1'b1}};
 
   // AC bits of 16 blocks, each below 2^13, never carry past this width
@@ -312,21 +316,77 @@ module tq_cost_i16 (
   // ---------------------------------------------------------------------------
   // I16 mode finish: rate, lambda-rate product, J and compare
   // ---------------------------------------------------------------------------
-  reg                  final_valid_p1;
-  reg                  final_slot_p1;
-  reg  [   AC_SUM_W:0] rate_sum_p1;
-  reg                  final_valid_p2;
-  reg                  final_slot_p2;
-  reg  [   RATE_W-1:0] rate_p2;
-  reg                  final_valid_p3;
-  reg                  final_slot_p3;
-  reg  [   COST_W-1:0] lr_p3;
+  reg final_valid_p1;
+  reg final_slot_p1;
+  reg [AC_SUM_W:0] rate_sum_p1;
+  reg final_valid_p2;
+  reg final_slot_p2;
+  reg [RATE_W-1:0] rate_p2;
+  reg [LAMBDA_W-1:0] lambda_p2;
+  reg final_valid_p3;
+  reg final_slot_p3;
+  reg [LR_FULL_W-1:0] lr_sum_p3;
+  reg [LR_FULL_W-1:0] lr_carry_p3;
 
-  reg                  best16_have;
-  reg  [     NZ_W-1:0] best16_tc                                                       [0:BLOCKS-1];
+  reg best16_have;
+  reg [NZ_W-1:0] best16_tc[0:BLOCKS-1];
 
-  wire [LR_FULL_W-1:0] lr_full_p2 = ws_lambda * rate_p2;
-  wire                 final_better_p4 = !best16_have || (final_cost_p4 < best16_cost);
+  wire final_better_p4 = !best16_have || (final_cost_p4 < best16_cost);
+
+  // Lambda-rate product in carry-save form, one row per rate bit. Its carry
+  // chain is the J adder of the next stage.
+  wire [RATE_W*LR_FULL_W-1:0] lr_rows_p2;
+  wire [LR_FULL_W-1:0] lr_sum_p2;
+  wire [LR_FULL_W-1:0] lr_carry_p2;
+  genvar r;
+
+  generate
+    for (r = 0; r < RATE_W; r = r + 1) begin : g_lr_row
+      assign lr_rows_p2[r*LR_FULL_W+:LR_FULL_W] =
+          rate_p2[r] ? ({{RATE_W{1'b0}}, lambda_p2} << r) : {LR_FULL_W{1'b0}};
+    end
+  endgenerate
+
+  tq_csa_tree #(
+      .ROWS  (RATE_W),
+      .WIDTH (LR_FULL_W),
+      .LEVELS(LR_LEVELS)
+  ) u_lr_csa (
+      .rows (lr_rows_p2),
+      .sum  (lr_sum_p2),
+      .carry(lr_carry_p2)
+  );
+
+  // J = SSD + (product >> 4), formed as (16 SSD + sum + carry) >> 4. The SSD
+  // stays below 2^26 and the product below 2^32, so the total fits J_W bits
+  // and J never reaches the saturation of cost_add.
+  wire [3*J_W-1:0] j_rows_p3 = {
+    {1'b0, lr_carry_p3},
+    {1'b0, lr_sum_p3},
+    {{(J_W - SSD_W - TQ_LR_SHIFT) {1'b0}}, fin_ssd[final_slot_p3], {TQ_LR_SHIFT{1'b0}}}
+  };
+  wire [J_W-1:0] j_sum_p3;
+  wire [J_W-1:0] j_carry_p3;
+  wire [J_W-1:0] j_total_p3;
+
+  tq_csa_tree #(
+      .ROWS  (3),
+      .WIDTH (J_W),
+      .LEVELS(1)
+  ) u_j_csa (
+      .rows (j_rows_p3),
+      .sum  (j_sum_p3),
+      .carry(j_carry_p3)
+  );
+
+  tq_add_prefix #(
+      .WIDTH (J_W),
+      .LEVELS(J_LEVELS)
+  ) u_j_add (
+      .a  (j_sum_p3),
+      .b  (j_carry_p3),
+      .sum(j_total_p3)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -364,10 +424,12 @@ module tq_cost_i16 (
         {5'd0, mb_i16_bits};
     final_slot_p2 <= final_slot_p1;
     rate_p2 <= (rate_sum_p1 > {5'd0, RATE_MAX}) ? RATE_MAX : rate_sum_p1[RATE_W-1:0];
+    if (final_valid_p1) lambda_p2 <= ws_lambda;
     final_slot_p3 <= final_slot_p2;
-    lr_p3 <= {{(COST_W - LR_FULL_W + TQ_LR_SHIFT) {1'b0}}, lr_full_p2[LR_FULL_W-1:TQ_LR_SHIFT]};
+    lr_sum_p3 <= lr_sum_p2;
+    lr_carry_p3 <= lr_carry_p2;
     final_slot_p4 <= final_slot_p3;
-    final_cost_p4 <= cost_add({{(COST_W - SSD_W) {1'b0}}, fin_ssd[final_slot_p3]}, lr_p3);
+    final_cost_p4 <= {{(COST_W - J_W + TQ_LR_SHIFT) {1'b0}}, j_total_p3[J_W-1:TQ_LR_SHIFT]};
     if (final_valid_p4 && final_better_p4) begin
       best16_cost <= final_cost_p4;
       best16_mode <= fin_mode[2*final_slot_p4+:2];
@@ -405,7 +467,7 @@ module tq_cost_i16 (
 
   // Low product bits fall to the shift, and pass indices stay below 4
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = ^{lr_full_p2[TQ_LR_SHIFT-1:0], pass_p1_index[2], pass_p2_index[2]};
+  wire unused_ok = ^{j_total_p3[TQ_LR_SHIFT-1:0], pass_p1_index[2], pass_p2_index[2]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -88,6 +88,9 @@ module tq_cost_i4 (
   localparam integer RATE_W = TQ_RATE_BITS;
   localparam integer COST_W = TQ_COST_BITS;
   localparam integer SSD_W = TQ_SSD_BITS;
+  localparam integer LAMBDA_W = TQ_LAMBDA_BITS;
+  localparam integer LR_LEVELS = 6;
+  localparam integer LR_ADD_LEVELS = 5;
   localparam integer LR_FULL_W = TQ_LAMBDA_BITS + TQ_RATE_BITS;
   localparam [COST_W-1:0] COST_MAX = {COST_W{1'b1}};
 
@@ -267,17 +270,58 @@ module tq_cost_i4 (
   wire [3:0] rate_mode = rate_tag[TQ_ITAG_MODE_LSB+:TQ_ITAG_MODE_W];
   wire [3:0] ssd_mode = ssd_tag[TQ_ITAG_MODE_LSB+:TQ_ITAG_MODE_W];
 
-  // rate plus mode bits, then its lambda-rate product
-  reg [RATE_W-1:0] mb_rate;
-  wire [         7:0] mode_bits = (rate_mode == blk_mpm) ? ws_modebits0[MPM_LSB+:8] :
+  // Rate plus mode bits, then the lambda-rate product in carry-save form in a
+  // stage of its own, then its carry chain and the store by mode. mb_valid
+  // and mb_mode mark the store.
+  reg lr_valid;
+  reg [3:0] lr_mode;
+  reg [RATE_W-1:0] lr_rate;
+  reg [LAMBDA_W-1:0] lr_lambda;
+  reg [LR_FULL_W-1:0] mb_lr_sum;
+  reg [LR_FULL_W-1:0] mb_lr_carry;
+
+  wire [7:0] mode_bits = (rate_mode == blk_mpm) ? ws_modebits0[MPM_LSB+:8] :
       ws_modebits0[REM_LSB+:8];
-  wire [LR_FULL_W-1:0] mb_lr_full = ws_lambda * mb_rate;
+
+  wire [RATE_W*LR_FULL_W-1:0] lr_rows;
+  wire [LR_FULL_W-1:0] lr_sum;
+  wire [LR_FULL_W-1:0] lr_carry;
+  wire [LR_FULL_W-1:0] mb_lr_full;
+  genvar r;
+
+  generate
+    for (r = 0; r < RATE_W; r = r + 1) begin : g_lr_row
+      assign lr_rows[r*LR_FULL_W+:LR_FULL_W] =
+          lr_rate[r] ? ({{RATE_W{1'b0}}, lr_lambda} << r) : {LR_FULL_W{1'b0}};
+    end
+  endgenerate
+
+  tq_csa_tree #(
+      .ROWS  (RATE_W),
+      .WIDTH (LR_FULL_W),
+      .LEVELS(LR_LEVELS)
+  ) u_lr_csa (
+      .rows (lr_rows),
+      .sum  (lr_sum),
+      .carry(lr_carry)
+  );
+
+  tq_add_prefix #(
+      .WIDTH (LR_FULL_W),
+      .LEVELS(LR_ADD_LEVELS)
+  ) u_lr_add (
+      .a  (mb_lr_sum),
+      .b  (mb_lr_carry),
+      .sum(mb_lr_full)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      lr_valid <= 1'b0;
       mb_valid <= 1'b0;
     end else begin
-      mb_valid <= rate_valid && !rate_tag[TQ_ITAG_I16];
+      lr_valid <= rate_valid && !rate_tag[TQ_ITAG_I16];
+      mb_valid <= lr_valid;
     end
   end
 
@@ -286,9 +330,13 @@ module tq_cost_i4 (
     if (rec_valid && !rec_tag[TQ_ITAG_I16]) mode_rec[rec_mode] <= rec;
     if (rate_valid && !rate_tag[TQ_ITAG_I16]) begin
       mode_tc[rate_mode] <= rate_tc;
-      mb_mode            <= rate_mode;
-      mb_rate            <= rate_add(rate_bits, {8'd0, mode_bits});
+      lr_mode            <= rate_mode;
+      lr_rate            <= rate_add(rate_bits, {8'd0, mode_bits});
+      lr_lambda          <= ws_lambda;
     end
+    mb_mode     <= lr_mode;
+    mb_lr_sum   <= lr_sum;
+    mb_lr_carry <= lr_carry;
     if (mb_valid) begin
       mode_lr[mb_mode] <= {
         {(COST_W - LR_FULL_W + TQ_LR_SHIFT) {1'b0}}, mb_lr_full[LR_FULL_W-1:TQ_LR_SHIFT]
