@@ -378,8 +378,10 @@ ipred_c_valid        ipred 1
 ipred_c_pred         ipred 128    one cycle later
 ==================== ===== ====== ===========================================
 
-A commit in cycle t is seen by a request in cycle t+1. Both sequencers wait
-for ``ipred_ready`` before their first request of an MB.
+The luma request signals come straight from flops of tq_cost that load only
+with a request, so they hold their last request while ``cost_ipl_valid`` is
+low. A commit in cycle t is seen by a request in cycle t+1. Both sequencers
+wait for ``ipred_ready`` before their first request of an MB.
 
 4.3 TQR loop
 ------------
@@ -704,6 +706,11 @@ Every path holds at most one 32-bit add or one 16x16 multiply. The quantizer
 multiply, the squared errors and the lambda-rate product each have a stage
 of their own. Arrays over 4,096 bits sit in ``tq_ram_sp``, which maps them to
 macros in synthesis.
+
+The luma request to the predictor (Table 8) leaves flops of its own in
+tq_cost, loaded beside the issue registers with the block index already
+converted to luma4x4BlkIdx. The predictor thus sees a registered position,
+and the issue registers drive only the source buffer and the TQR input stage.
 
 Three places keep a carry chain apart from the logic around it. The range
 check of the dequantized coefficient (TQR stage 7) is made on the carry-save

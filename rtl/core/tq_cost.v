@@ -253,6 +253,11 @@ module tq_cost (
   reg  [3:0] issue_mode_p1;
   reg  [3:0] issue_raster_p1;
 
+  reg        ipl_valid_p1;
+  reg        ipl_i16_p1;
+  reg  [3:0] ipl_mode_p1;
+  reg  [3:0] ipl_blk_p1;
+
   reg        issue_valid_p2;
   reg        issue_satd_p2;
   reg        issue_i16_p2;
@@ -262,10 +267,10 @@ module tq_cost (
   reg  [3:0] issue_mode_p2;
   reg  [3:0] issue_raster_p2;
 
-  assign cost_ipl_valid = issue_valid_p1 && !issue_pass2_p1;
-  assign cost_ipl_i16   = issue_i16_p1;
-  assign cost_ipl_mode  = issue_mode_p1;
-  assign cost_ipl_blk   = raster_blk(issue_raster_p1);
+  assign cost_ipl_valid = ipl_valid_p1;
+  assign cost_ipl_i16   = ipl_i16_p1;
+  assign cost_ipl_mode  = ipl_mode_p1;
+  assign cost_ipl_blk   = ipl_blk_p1;
   assign cost_src_blk   = issue_raster_p1;
 
   reg [TQ_ITAG_W-1:0] issue_tag_p2;
@@ -727,37 +732,69 @@ module tq_cost (
   assign cost_ip_commit_rec = best4_rec;
 
   // Issue registers for both sequencers
+  reg        issue_i16;
+  reg        issue_pass2;
+  reg        issue_slot;
+  reg        issue_last;
+  reg  [3:0] issue_mode;
+  reg  [3:0] issue_raster;
+
+  wire       issue_any = satd_issue || i16_issue || i4_issue;
+  wire       issue_request = issue_any && !issue_pass2;
+
+  always @(*) begin
+    if (satd_issue) begin
+      issue_i16    = 1'b1;
+      issue_pass2  = 1'b0;
+      issue_slot   = 1'b0;
+      issue_last   = satd_final;
+      issue_mode   = {2'd0, satd_issue_mode};
+      issue_raster = satd_blk;
+    end else if (i16_issue) begin
+      issue_i16    = 1'b1;
+      issue_pass2  = i16_iss_pass2;
+      issue_slot   = i16_iss_slot;
+      issue_last   = 1'b0;
+      issue_mode   = {2'd0, i16_iss_mode};
+      issue_raster = i16_iss_blk;
+    end else begin
+      issue_i16    = 1'b0;
+      issue_pass2  = 1'b0;
+      issue_slot   = 1'b0;
+      issue_last   = i4_iss_last;
+      issue_mode   = i4_iss_mode;
+      issue_raster = i4_iss_raster;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_valid_p1 <= 1'b0;
+      ipl_valid_p1   <= 1'b0;
     end else begin
-      issue_valid_p1 <= satd_issue || i16_issue || i4_issue;
+      issue_valid_p1 <= issue_any;
+      ipl_valid_p1   <= issue_request;
     end
   end
 
   always @(posedge clk) begin
-    issue_satd_p1 <= satd_issue;
-    if (satd_issue) begin
-      issue_i16_p1    <= 1'b1;
-      issue_pass2_p1  <= 1'b0;
-      issue_slot_p1   <= 1'b0;
-      issue_last_p1   <= satd_final;
-      issue_mode_p1   <= {2'd0, satd_issue_mode};
-      issue_raster_p1 <= satd_blk;
-    end else if (i16_issue) begin
-      issue_i16_p1    <= 1'b1;
-      issue_pass2_p1  <= i16_iss_pass2;
-      issue_slot_p1   <= i16_iss_slot;
-      issue_last_p1   <= 1'b0;
-      issue_mode_p1   <= {2'd0, i16_iss_mode};
-      issue_raster_p1 <= i16_iss_blk;
-    end else begin
-      issue_i16_p1    <= 1'b0;
-      issue_pass2_p1  <= 1'b0;
-      issue_slot_p1   <= 1'b0;
-      issue_last_p1   <= i4_iss_last;
-      issue_mode_p1   <= i4_iss_mode;
-      issue_raster_p1 <= i4_iss_raster;
+    issue_satd_p1   <= satd_issue;
+    issue_i16_p1    <= issue_i16;
+    issue_pass2_p1  <= issue_pass2;
+    issue_slot_p1   <= issue_slot;
+    issue_last_p1   <= issue_last;
+    issue_mode_p1   <= issue_mode;
+    issue_raster_p1 <= issue_raster;
+  end
+
+  // The predictor request has flops of its own, loaded only by a request, so
+  // that the predictor sees a registered position and the issue flops keep
+  // their fan-out to the source buffer and the TQR input stage.
+  always @(posedge clk) begin
+    if (issue_request) begin
+      ipl_i16_p1  <= issue_i16;
+      ipl_mode_p1 <= issue_mode;
+      ipl_blk_p1  <= raster_blk(issue_raster);
     end
   end
 
