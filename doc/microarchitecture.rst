@@ -313,25 +313,29 @@ nbr_topright_mv        28      bottom-left block of C
 nbr_topleft_mv         28      bottom-right block of D
 ====================== ======= =============================================
 
-Table 7 lists the write-back, which tq_cost sends once per decided MB.
+Table 7 lists the write-back of each decided MB. tq_cost sends the control,
+modes and counts, and names the winner's buffers with ``cost_wb_lbuf`` and
+``cost_wb_cbuf``. tq_pool reads the samples out of those buffers and drives
+them to tq_nbr directly, in the cycle of ``cost_wb_valid``.
 
 Table 7. Write-back.
 
-====================== ======= =============================================
-Signal                 Width   Content
-====================== ======= =============================================
-cost_wb_valid          1       pulse
-nbr_wb_busy            1       write-back or corner save in progress
-cost_wb_bottom_y       128     row 15
-cost_wb_right_y        128     column 15, y order
-cost_wb_bottom_cb/cr   64, 64
-cost_wb_right_cb/cr    64, 64
-cost_wb_i4mode         16x4    raster
-cost_wb_nz             16x5    raster, AC only for I_16x16
-cost_wb_nz_cb/cr       4x5     raster
-cost_wb_mv             16x28   raster
-cost_wb_kind           2
-====================== ======= =============================================
+====================== ===== ======= =========================================
+Signal                 From  Width   Content
+====================== ===== ======= =========================================
+cost_wb_valid          cost  1       pulse
+nbr_wb_busy            nbr   1       write-back or corner save in progress
+cost_wb_lbuf/cbuf      cost  3, 3    winner's luma and chroma buffers
+pool_wb_bottom_y       pool  128     row 15
+pool_wb_right_y        pool  128     column 15, y order
+pool_wb_bottom_cb/cr   pool  64, 64
+pool_wb_right_cb/cr    pool  64, 64
+cost_wb_i4mode         cost  16x4    raster
+cost_wb_nz             cost  16x5    raster, AC only for I_16x16
+cost_wb_nz_cb/cr       cost  4x5     raster
+cost_wb_mv             cost  16x28   raster
+cost_wb_kind           cost  2
+====================== ===== ======= =========================================
 
 tq_cost issues ``cost_mb_start`` only while ``nbr_wb_busy`` is low.
 
@@ -501,7 +505,7 @@ pool_px_lrow             pool  128
 out_px_cbuf, out_px_crow out   3, 3   chroma row pair: 0-3 Cb, 4-7 Cr
 pool_px_crow             pool  128
 cost_wb_lbuf/cbuf        cost  3, 3   winner buffers for write-back
-pool_wb_bottom_y etc.    pool         rows and columns of Table 7
+pool_wb_bottom_y etc.    pool         rows and columns of Table 7, to tq_nbr
 ======================== ===== ====== ========================================
 
 A buffer is written by one owner at a time, so writes never collide.

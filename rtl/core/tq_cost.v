@@ -58,12 +58,6 @@ module tq_cost (
     input  wire [  10:0] pre_spp_c2,
     // write-back
     output wire          cost_wb_valid,
-    output wire [ 127:0] cost_wb_bottom_y,
-    output wire [ 127:0] cost_wb_right_y,
-    output wire [  63:0] cost_wb_bottom_cb,
-    output wire [  63:0] cost_wb_bottom_cr,
-    output wire [  63:0] cost_wb_right_cb,
-    output wire [  63:0] cost_wb_right_cr,
     output wire [  63:0] cost_wb_i4mode,
     output wire [  79:0] cost_wb_nz,
     output wire [  19:0] cost_wb_nz_cb,
@@ -121,12 +115,6 @@ module tq_cost (
     output wire [ 255:0] cost_pw_dc,
     output wire [   2:0] cost_wb_lbuf,
     output wire [   2:0] cost_wb_cbuf,
-    input  wire [ 127:0] pool_wb_bottom_y,
-    input  wire [ 127:0] pool_wb_right_y,
-    input  wire [  63:0] pool_wb_bottom_cb,
-    input  wire [  63:0] pool_wb_bottom_cr,
-    input  wire [  63:0] pool_wb_right_cb,
-    input  wire [  63:0] pool_wb_right_cr,
     // handoff
     output wire          cost_h_valid,
     input  wire          out_h_ready,
@@ -897,13 +885,6 @@ module tq_cost (
   );
 
   assign cost_lfree = i16_free | mb_free;
-
-  assign cost_wb_bottom_y = pool_wb_bottom_y;
-  assign cost_wb_right_y = pool_wb_right_y;
-  assign cost_wb_bottom_cb = pool_wb_bottom_cb;
-  assign cost_wb_bottom_cr = pool_wb_bottom_cr;
-  assign cost_wb_right_cb = pool_wb_right_cb;
-  assign cost_wb_right_cr = pool_wb_right_cr;
 
   // Lists 1 to 5 serve the chroma and inter paths; the DC component and tag,
   // and the last scan position, are not needed here. DC is always available, so

@@ -50,12 +50,12 @@ module tq_nbr (
     // Write-back
     input  wire         cost_wb_valid,
     output wire         nbr_wb_busy,
-    input  wire [127:0] cost_wb_bottom_y,
-    input  wire [127:0] cost_wb_right_y,
-    input  wire [ 63:0] cost_wb_bottom_cb,
-    input  wire [ 63:0] cost_wb_bottom_cr,
-    input  wire [ 63:0] cost_wb_right_cb,
-    input  wire [ 63:0] cost_wb_right_cr,
+    input  wire [127:0] pool_wb_bottom_y,
+    input  wire [127:0] pool_wb_right_y,
+    input  wire [ 63:0] pool_wb_bottom_cb,
+    input  wire [ 63:0] pool_wb_bottom_cr,
+    input  wire [ 63:0] pool_wb_right_cb,
+    input  wire [ 63:0] pool_wb_right_cr,
     // Only the bottom row and right column of each array are kept.
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [ 63:0] cost_wb_i4mode,
@@ -551,12 +551,12 @@ module tq_nbr (
 
   always @(posedge clk) begin
     if (cost_wb_valid) begin
-      wb_luma_q   <= cost_wb_bottom_y;
-      wb_chroma_q <= {cost_wb_bottom_cr, cost_wb_bottom_cb};
+      wb_luma_q   <= pool_wb_bottom_y;
+      wb_chroma_q <= {pool_wb_bottom_cr, pool_wb_bottom_cb};
       wb_info_q   <= {s2_row_q, wb_bottom_info};
-      left_y_q    <= cost_wb_right_y;
-      left_cb_q   <= cost_wb_right_cb;
-      left_cr_q   <= cost_wb_right_cr;
+      left_y_q    <= pool_wb_right_y;
+      left_cb_q   <= pool_wb_right_cb;
+      left_cr_q   <= pool_wb_right_cr;
       left_info_q <= wb_right_info;
     end
 

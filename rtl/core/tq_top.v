@@ -273,12 +273,6 @@ module tq_top (
   wire [10:0] pre_spp_c1;
   wire [10:0] pre_spp_c2;
   wire cost_wb_valid;
-  wire [TQ_BLK_W-1:0] cost_wb_bottom_y;
-  wire [TQ_BLK_W-1:0] cost_wb_right_y;
-  wire [63:0] cost_wb_bottom_cb;
-  wire [63:0] cost_wb_bottom_cr;
-  wire [63:0] cost_wb_right_cb;
-  wire [63:0] cost_wb_right_cr;
   wire [16 * TQ_I4MODE_W-1:0] cost_wb_i4mode;
   wire [16 * TQ_NZ_BITS-1:0] cost_wb_nz;
   wire [4 * TQ_NZ_BITS-1:0] cost_wb_nz_cb;
@@ -628,12 +622,12 @@ module tq_top (
       .nbr_topleft_mv   (nbr_topleft_mv),
       .cost_wb_valid    (cost_wb_valid),
       .nbr_wb_busy      (nbr_wb_busy),
-      .cost_wb_bottom_y (cost_wb_bottom_y),
-      .cost_wb_right_y  (cost_wb_right_y),
-      .cost_wb_bottom_cb(cost_wb_bottom_cb),
-      .cost_wb_bottom_cr(cost_wb_bottom_cr),
-      .cost_wb_right_cb (cost_wb_right_cb),
-      .cost_wb_right_cr (cost_wb_right_cr),
+      .pool_wb_bottom_y (pool_wb_bottom_y),
+      .pool_wb_right_y  (pool_wb_right_y),
+      .pool_wb_bottom_cb(pool_wb_bottom_cb),
+      .pool_wb_bottom_cr(pool_wb_bottom_cr),
+      .pool_wb_right_cb (pool_wb_right_cb),
+      .pool_wb_right_cr (pool_wb_right_cr),
       .cost_wb_i4mode   (cost_wb_i4mode),
       .cost_wb_nz       (cost_wb_nz),
       .cost_wb_nz_cb    (cost_wb_nz_cb),
@@ -724,7 +718,6 @@ module tq_top (
       .nbr_top_nz        (nbr_top_nz),
       .nbr_left_nz       (nbr_left_nz),
       .nbr_wb_busy       (nbr_wb_busy),
-      // pre-analysis does not rank the blocks yet, so the pruned policy cannot run here
       .cost_spp_blk      (cost_spp_blk),
       .pre_spp_m1        (pre_spp_m1),
       .pre_spp_m2        (pre_spp_m2),
@@ -732,12 +725,6 @@ module tq_top (
       .pre_spp_c1        (pre_spp_c1),
       .pre_spp_c2        (pre_spp_c2),
       .cost_wb_valid     (cost_wb_valid),
-      .cost_wb_bottom_y  (cost_wb_bottom_y),
-      .cost_wb_right_y   (cost_wb_right_y),
-      .cost_wb_bottom_cb (cost_wb_bottom_cb),
-      .cost_wb_bottom_cr (cost_wb_bottom_cr),
-      .cost_wb_right_cb  (cost_wb_right_cb),
-      .cost_wb_right_cr  (cost_wb_right_cr),
       .cost_wb_i4mode    (cost_wb_i4mode),
       .cost_wb_nz        (cost_wb_nz),
       .cost_wb_nz_cb     (cost_wb_nz_cb),
@@ -792,12 +779,6 @@ module tq_top (
       .cost_pw_dc        (cost_pw_dc),
       .cost_wb_lbuf      (cost_wb_lbuf),
       .cost_wb_cbuf      (cost_wb_cbuf),
-      .pool_wb_bottom_y  (pool_wb_bottom_y),
-      .pool_wb_right_y   (pool_wb_right_y),
-      .pool_wb_bottom_cb (pool_wb_bottom_cb),
-      .pool_wb_bottom_cr (pool_wb_bottom_cr),
-      .pool_wb_right_cb  (pool_wb_right_cb),
-      .pool_wb_right_cr  (pool_wb_right_cr),
       .cost_h_valid      (cost_h_valid),
       .out_h_ready       (out_h_ready),
       .cost_h_qid        (cost_h_qid),

@@ -178,12 +178,6 @@ module tb_cost_seq;
   logic [10:0] pre_spp_c2;
 
   wire cost_wb_valid;
-  wire [127:0] cost_wb_bottom_y;
-  wire [127:0] cost_wb_right_y;
-  wire [63:0] cost_wb_bottom_cb;
-  wire [63:0] cost_wb_bottom_cr;
-  wire [63:0] cost_wb_right_cb;
-  wire [63:0] cost_wb_right_cr;
   wire [63:0] cost_wb_i4mode;
   wire [79:0] cost_wb_nz;
   wire [19:0] cost_wb_nz_cb;
@@ -342,12 +336,6 @@ module tb_cost_seq;
       .pre_spp_c1        (pre_spp_c1),
       .pre_spp_c2        (pre_spp_c2),
       .cost_wb_valid     (cost_wb_valid),
-      .cost_wb_bottom_y  (cost_wb_bottom_y),
-      .cost_wb_right_y   (cost_wb_right_y),
-      .cost_wb_bottom_cb (cost_wb_bottom_cb),
-      .cost_wb_bottom_cr (cost_wb_bottom_cr),
-      .cost_wb_right_cb  (cost_wb_right_cb),
-      .cost_wb_right_cr  (cost_wb_right_cr),
       .cost_wb_i4mode    (cost_wb_i4mode),
       .cost_wb_nz        (cost_wb_nz),
       .cost_wb_nz_cb     (cost_wb_nz_cb),
@@ -402,12 +390,6 @@ module tb_cost_seq;
       .cost_pw_dc        (cost_pw_dc),
       .cost_wb_lbuf      (cost_wb_lbuf),
       .cost_wb_cbuf      (cost_wb_cbuf),
-      .pool_wb_bottom_y  (pool_wb_bottom_y),
-      .pool_wb_right_y   (pool_wb_right_y),
-      .pool_wb_bottom_cb (pool_wb_bottom_cb),
-      .pool_wb_bottom_cr (pool_wb_bottom_cr),
-      .pool_wb_right_cb  (pool_wb_right_cb),
-      .pool_wb_right_cr  (pool_wb_right_cr),
       .cost_h_valid      (cost_h_valid),
       .out_h_ready       (out_h_ready),
       .cost_h_qid        (cost_h_qid),
@@ -1542,11 +1524,11 @@ module tb_cost_seq;
           end
           for (int i = 0; i < 4; i++) nz_c[c][5*i+:5] = m.c_nz[4*c+i][4:0];
         end
-        check(cost_wb_bottom_y == bottom, $sformatf("MB %0d: write-back bottom row", m.id));
-        check(cost_wb_right_y == right, $sformatf("MB %0d: write-back right column", m.id));
-        check(cost_wb_bottom_cb == bottom_c[0] && cost_wb_bottom_cr == bottom_c[1], $sformatf(
+        check(pool_wb_bottom_y == bottom, $sformatf("MB %0d: write-back bottom row", m.id));
+        check(pool_wb_right_y == right, $sformatf("MB %0d: write-back right column", m.id));
+        check(pool_wb_bottom_cb == bottom_c[0] && pool_wb_bottom_cr == bottom_c[1], $sformatf(
               "MB %0d: write-back chroma bottom rows", m.id));
-        check(cost_wb_right_cb == right_c[0] && cost_wb_right_cr == right_c[1], $sformatf(
+        check(pool_wb_right_cb == right_c[0] && pool_wb_right_cr == right_c[1], $sformatf(
               "MB %0d: write-back chroma right columns", m.id));
         check(cost_wb_i4mode == modes, $sformatf("MB %0d: write-back I4 modes", m.id));
         check(cost_wb_nz == nz, $sformatf("MB %0d: write-back luma counts", m.id));
