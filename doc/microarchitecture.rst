@@ -751,7 +751,9 @@ tq_inter_fin  ``fin_lambda``,              ``fin_lr_sum_p2``,           J (``fin
 
 J is formed as (16 SSD + sum + carry) >> 4, which equals SSD + (lambda x rate
 >> 4) exactly. The SSD is below 2^26 and the product below 2^32, so the add
-is 33 bits wide and J never reaches the saturation of the cost sums. The I4
-store and ``lr_mb_i4`` come one cycle later than a single-stage product would
-give them, which is still ahead of the SSD of the same mode and of the first
-read of ``lr_mb_i4`` after the I16 modes.
+is 33 bits wide and J never reaches the saturation of the cost sums.
+tq_cost_i16 picks the SSD of the finishing slot into a flop beside the
+product, so its J stage starts at flops too. The I4 store and ``lr_mb_i4``
+come one cycle later than a single-stage product would give them, which is
+still ahead of the SSD of the same mode and of the first read of
+``lr_mb_i4`` after the I16 modes.

@@ -325,6 +325,7 @@ module tq_cost_i16 (
   reg [LAMBDA_W-1:0] lambda_p2;
   reg final_valid_p3;
   reg final_slot_p3;
+  reg [SSD_W-1:0] ssd_p3;
   reg [LR_FULL_W-1:0] lr_sum_p3;
   reg [LR_FULL_W-1:0] lr_carry_p3;
 
@@ -363,7 +364,7 @@ module tq_cost_i16 (
   wire [3*J_W-1:0] j_rows_p3 = {
     {1'b0, lr_carry_p3},
     {1'b0, lr_sum_p3},
-    {{(J_W - SSD_W - TQ_LR_SHIFT) {1'b0}}, fin_ssd[final_slot_p3], {TQ_LR_SHIFT{1'b0}}}
+    {{(J_W - SSD_W - TQ_LR_SHIFT) {1'b0}}, ssd_p3, {TQ_LR_SHIFT{1'b0}}}
   };
   wire [J_W-1:0] j_sum_p3;
   wire [J_W-1:0] j_carry_p3;
@@ -426,6 +427,7 @@ module tq_cost_i16 (
     rate_p2 <= (rate_sum_p1 > {5'd0, RATE_MAX}) ? RATE_MAX : rate_sum_p1[RATE_W-1:0];
     if (final_valid_p1) lambda_p2 <= ws_lambda;
     final_slot_p3 <= final_slot_p2;
+    ssd_p3 <= fin_ssd[final_slot_p2];
     lr_sum_p3 <= lr_sum_p2;
     lr_carry_p3 <= lr_carry_p2;
     final_slot_p4 <= final_slot_p3;
