@@ -461,9 +461,24 @@ module tq_regs_ws (
     endcase
   end
 
+  // ls_mod is below 6, and the last word stands for the codes above it so that no read
+  // passes the end of vbase_q
+  reg [VWORD_W-1:0] ls_vbase;
+
+  always @(*) begin
+    case (ls_mod)
+      3'd0:    ls_vbase = vbase_q[0];
+      3'd1:    ls_vbase = vbase_q[1];
+      3'd2:    ls_vbase = vbase_q[2];
+      3'd3:    ls_vbase = vbase_q[3];
+      3'd4:    ls_vbase = vbase_q[4];
+      default: ls_vbase = vbase_q[VBASE_WORDS-1];
+    endcase
+  end
+
   always @(posedge clk) begin
     if (rd1_valid_q && rd1_phase_q == PH_SLIST) begin
-      ls_vbase_q <= vbase_q[ls_mod];
+      ls_vbase_q <= ls_vbase;
     end
   end
 
