@@ -10,7 +10,8 @@ SIM_SEED_OPT ?= --seed
 # random initial state of every flop and memory in the design
 SIM_RANDINIT ?= --two-state=random:@SEED@ --two-state-module tq_top
 
-# Synthesis structural check: no latch, loop, undriven or multiply driven net
-ELAB_CMD     ?= gatesyn lint --top tq_top --rules chip --no-latches -f rtl/tq_top.f
+# Synthesis structural check: no latch, loop, undriven or multiply driven net,
+# and no array read that can pass its end
+ELAB_CMD     ?= bash tools/elab.sh --top tq_top --rules chip --no-latches -f rtl/tq_top.f
 
 export SIM SIM_ARGS SIM_TOP_OPT SIM_SEED_OPT SIM_RANDINIT
