@@ -58,9 +58,6 @@ module tq_pre_chk (
     input logic         s2_ptr_q,
     input logic         pre_s2_slot_ws,
     input logic         pre_s2_slot_nbr,
-    input logic         s2_slot_src_q,
-    input logic         s2_slot_hdr_q,
-    input logic         s2_slot_spp_q,
     input logic [  1:0] spp_done
 );
 
@@ -133,13 +130,14 @@ module tq_pre_chk (
 
   a_abort_req_with_desc :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pre_abort_valid && s_src_tready |-> pre_desc_valid && (desc_bad || desc_origin && cur_open))
-  else $error("abort request raised with a source beat that is no misplaced descriptor");
+      pre_abort_valid && s_src_tready |-> pre_desc_valid && desc_origin && cur_open)
+  else $error("abort request raised with a source beat that is no restart");
 
-  // A misplaced descriptor, or a restart, aborts in the cycle it is taken
+  // A restart aborts in the cycle it is taken, a misplaced descriptor in the next cycle
   a_misplaced_aborts :
-  assert property (@(posedge clk) disable iff (!rst_n) pre_desc_valid && desc_bad |-> pre_abort_valid)
-  else $error("misplaced descriptor taken without its abort request");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pre_desc_valid && desc_bad |-> !pre_abort_valid ##1 pre_abort_valid)
+  else $error("misplaced descriptor taken without its abort request in the next cycle");
 
   a_restart_aborts :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -213,11 +211,16 @@ module tq_pre_chk (
       |-> pre_dq_drop && (regs_ws_done & nbr_fetch_done & drain_done) == drain_done)
   else $error("abandoned slot freed before its fetches ended");
 
-  a_slot_copies :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      {pre_s2_slot_ws, pre_s2_slot_nbr, s2_slot_src_q, s2_slot_hdr_q, s2_slot_spp_q} ==
-      {5{s2_ptr_q}})
-  else $error("a copy of the stage-2 slot differs from the original");
+  a_slot_nbr :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_s2_slot_nbr == s2_ptr_q &&
+      pre_s2_slot == s2_ptr_q)
+  else $error("neighbor slot select differs from the stage-2 slot");
+
+  a_slot_ws_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> pre_s2_slot == $past(
+      pre_s2_slot_ws
+  ))
+  else $error("working-set slot select is not the stage-2 slot of the next cycle");
 
   a_s2_ranked :
   assert property (@(posedge clk) disable iff (!rst_n) pre_s2_valid |-> spp_done[pre_s2_slot])
@@ -322,9 +325,6 @@ bind tq_pre tq_pre_chk u_tq_pre_chk (
     .s2_ptr_q            (s2_ptr_q),
     .pre_s2_slot_ws      (pre_s2_slot_ws),
     .pre_s2_slot_nbr     (pre_s2_slot_nbr),
-    .s2_slot_src_q       (s2_slot_src_q),
-    .s2_slot_hdr_q       (s2_slot_hdr_q),
-    .s2_slot_spp_q       (s2_slot_spp_q),
     .spp_done            (spp_done)
 );
 

@@ -133,11 +133,6 @@ module tq_pre (
   reg [SLOTS-1:0] slot_drain_q;  // abandoned, waiting for the fetches
   reg fill_ptr_q;
   reg s2_ptr_q;
-  reg s2_slot_ws_q;
-  reg s2_slot_nbr_q;
-  reg s2_slot_src_q;
-  reg s2_slot_hdr_q;
-  reg s2_slot_spp_q;
   reg [QID_W-1:0] slot_qid_q[0:SLOTS-1];
   reg [COUNT_W-1:0] slot_ncand_q[0:SLOTS-1];
   reg [TQ_FLAG_W-1:0] slot_flags_q[0:SLOTS-1];
@@ -220,12 +215,14 @@ module tq_pre (
   wire pix_early = pix_take & s_src_tlast & ~pix_last;
   wire pix_unclosed = pix_take & ~s_src_tlast & pix_last;
 
-  // A restart inside a picture, or an MB out of order, of another stream or another picture,
-  // raises its abort in the cycle its descriptor is taken. A restart's abort is then taken with
-  // the picture start that the descriptor makes, and keeps the generation from before it. The
-  // misplaced MB is taken and dropped like one of the wrong length.
+  // A restart inside a picture raises its abort in the cycle its descriptor is taken, so that
+  // the abort is taken with the picture start that the descriptor makes. Its stream and tag
+  // come from flops. An MB out of order, of another stream or another picture raises its abort
+  // from a flop in the next cycle, to keep the compare of the descriptor off the open-picture
+  // registers. The misplaced MB is taken and dropped like one of the wrong length.
   wire mal_restart = desc_take & desc_origin & cur_open;
-  wire mal_desc = (desc_take & desc_bad) | mal_restart;
+  wire mal_misplaced = desc_take & desc_bad;
+  wire mal_desc = mal_misplaced | mal_restart;
   wire [TQ_STREAM_W-1:0] mal_stream = cur_open ? cur_stream_q : desc_stream;
   wire [TQ_TAG_W-1:0] mal_tag = cur_open ? cur_tag_q : desc_tag;
 
@@ -256,6 +253,7 @@ module tq_pre (
   wire bind_ignored;
   wire missing;
   wire framing;
+  wire s2_next;
 
   always @(*) begin
     for (i = 0; i < TQ_STREAMS; i = i + 1) begin
@@ -282,15 +280,16 @@ module tq_pre (
       .mb_y           (mb_y_q),
       .mb_started     (mb_started_q),
       .mb_ptype       (mb_ptype_q),
-      .mb_abort       (mb_abort_q),
+      .mb_abort       (mb_abort_q | ~mb_in_order_q),
       .cand_idle      (cand_idle),
       .cand_ncand     (mb_ncand),
       .cand_flags     (mb_flags),
       .ev_ignored     (bind_ignored),
-      .ev_missing     (missing),
+      .cand_missing   (missing),
       .ev_framing     (framing),
       .fill_slot      (fill_ptr_q),
-      .s2_slot        (s2_slot_hdr_q),
+      .s2_slot        (s2_ptr_q),
+      .s2_slot_next   (s2_next),
       .pre_s2_cand_hdr(pre_s2_cand_hdr),
       .inter_cand_rd  (inter_cand_rd),
       .inter_cand_idx (inter_cand_idx),
@@ -492,28 +491,14 @@ module tq_pre (
     end
   end
 
-  // Stage-2 slot copies
-  // Each wide consumer of the stage-2 slot gets a flop of its own, loaded with s2_ptr_q, to
-  // split a fan-out of several thousand mux selects. Synthesis must keep them apart.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s2_slot_ws_q  <= 1'b0;
-      s2_slot_nbr_q <= 1'b0;
-      s2_slot_src_q <= 1'b0;
-      s2_slot_hdr_q <= 1'b0;
-      s2_slot_spp_q <= 1'b0;
-    end else if (cost_s2_release) begin
-      s2_slot_ws_q  <= ~s2_slot_ws_q;
-      s2_slot_nbr_q <= ~s2_slot_nbr_q;
-      s2_slot_src_q <= ~s2_slot_src_q;
-      s2_slot_hdr_q <= ~s2_slot_hdr_q;
-      s2_slot_spp_q <= ~s2_slot_spp_q;
-    end
-  end
+  // Stage-2 slot
+  // The working set and the candidate headers register the half of the slot that stage 2
+  // holds in the next cycle, so no flop drives their wide selects.
+  assign s2_next = s2_ptr_q ^ cost_s2_release;
 
   assign pre_s2_slot = s2_ptr_q;
-  assign pre_s2_slot_ws = s2_slot_ws_q;
-  assign pre_s2_slot_nbr = s2_slot_nbr_q;
+  assign pre_s2_slot_ws = s2_next;
+  assign pre_s2_slot_nbr = s2_ptr_q;
   assign pre_s2_valid = slot_filled_q[s2_ptr_q] & regs_ws_done[s2_ptr_q] &
       nbr_fetch_done[s2_ptr_q] & spp_done[s2_ptr_q];
   assign pre_s2_qid = slot_qid_q[s2_ptr_q];
@@ -587,13 +572,17 @@ module tq_pre (
         cur_done_q   <= resp_last;
       end
 
-      // One request at a time, held until regs takes it. A descriptor's request goes out in
-      // its own cycle and is held only when regs does not take it there.
+      // One request at a time, held until regs takes it. A restart's request goes out in its
+      // own cycle and is held only when regs does not take it there.
       if (regs_abort_ack) begin
         req_valid_q <= 1'b0;
       end
-      if (mal_desc) begin
+      if (mal_restart) begin
         req_valid_q  <= ~regs_abort_ack;
+        req_stream_q <= cur_stream_q;
+        req_tag_q    <= cur_tag_q;
+      end else if (mal_misplaced) begin
+        req_valid_q  <= 1'b1;
         req_stream_q <= mal_stream;
         req_tag_q    <= mal_tag;
       end else if (mal_length) begin
@@ -604,9 +593,9 @@ module tq_pre (
     end
   end
 
-  assign pre_abort_valid  = req_valid_q | mal_desc;
-  assign pre_abort_stream = req_valid_q ? req_stream_q : mal_stream;
-  assign pre_abort_tag    = req_valid_q ? req_tag_q : mal_tag;
+  assign pre_abort_valid  = req_valid_q | mal_restart;
+  assign pre_abort_stream = req_valid_q ? req_stream_q : cur_stream_q;
+  assign pre_abort_tag    = req_valid_q ? req_tag_q : cur_tag_q;
 
   // ---------------------------------------------------------------------------
   // Events
@@ -626,7 +615,7 @@ module tq_pre (
       ev_stream_q    <= 3'd0;
     end else begin
       ev_ignored_q   <= bind_ignored;
-      ev_missing_q   <= missing;
+      ev_missing_q   <= mb_finish & mb_started_q & mb_good & missing;
       ev_framing_q   <= framing;
       ev_malformed_q <= mal_length | mal_desc;
       ev_stream_q    <= mal_desc ? desc_stream : mb_stream_q;
@@ -691,8 +680,8 @@ module tq_pre (
   wire [TQ_BLK_W-1:0] src_x0 = inter_src_blk[4] ? chroma0_q[x_chroma] : luma0_q[x_luma];
   wire [TQ_BLK_W-1:0] src_x1 = inter_src_blk[4] ? chroma1_q[x_chroma] : luma1_q[x_luma];
 
-  assign pre_src_l = s2_slot_src_q ? src_l1 : src_l0;
-  assign pre_src_x = s2_slot_src_q ? src_x1 : src_x0;
+  assign pre_src_l = s2_ptr_q ? src_l1 : src_l0;
+  assign pre_src_x = s2_ptr_q ? src_x1 : src_x0;
 
   // ---------------------------------------------------------------------------
   // SPP ranking
@@ -723,7 +712,7 @@ module tq_pre (
       .spp_rd_blk  (spp_rd_blk),
       .spp_rd_data (spp_rd_data),
       .spp_done    (spp_done),
-      .rd_slot     (s2_slot_spp_q),
+      .rd_slot     (s2_ptr_q),
       .cost_spp_blk(cost_spp_blk),
       .pre_spp_m1  (pre_spp_m1),
       .pre_spp_m2  (pre_spp_m2),

@@ -26,10 +26,11 @@ module tq_pre_cand (
     cand_ncand,
     cand_flags,
     ev_ignored,
-    ev_missing,
+    cand_missing,
     ev_framing,
     fill_slot,
     s2_slot,
+    s2_slot_next,
     pre_s2_cand_hdr,
     inter_cand_rd,
     inter_cand_idx,
@@ -96,12 +97,13 @@ module tq_pre_cand (
   output wire [COUNT_W-1:0] cand_ncand;
   output wire [TQ_FLAG_W-1:0] cand_flags;
   output wire ev_ignored;
-  output wire ev_missing;
+  output wire cand_missing;
   output wire ev_framing;
 
   // buffers
   input wire fill_slot;
   input wire s2_slot;
+  input wire s2_slot_next;
   output wire [TQ_MAX_CANDS*HDR_W-1:0] pre_s2_cand_hdr;
   input wire inter_cand_rd;
   input wire [CAND_IDX_W-1:0] inter_cand_idx;
@@ -119,6 +121,7 @@ module tq_pre_cand (
   reg                    cand_need_q;
   reg  [    COUNT_W-1:0] ncand_q;
   reg  [  TQ_FLAG_W-1:0] flags_q;
+  reg                    missing_q;
 
   // ---------------------------------------------------------------------------
   // Candidate input register
@@ -187,8 +190,8 @@ module tq_pre_cand (
   // stream, so it can leave before any MB asks for it. One seven behind is left to the next MB.
   wire group_older = regs_tag_valid[group_stream] & (group_age != 4'd0) & (group_age < 4'd7);
 
-  // An aborted MB gives up its pairing, and groups of aborted and older pictures are taken
-  // between MBs
+  // An aborted or misplaced MB gives up its pairing, and groups of aborted and older pictures
+  // are taken between MBs
   wire at_head = (cand_state_q == CAND_HEAD) & cand_head_valid & ~mb_abort;
   wire cand_next = resp_take | cand_need_q;
   wire idle_discard = (cand_state_q == CAND_IDLE) & ~cand_next & cand_head_valid &
@@ -225,11 +228,11 @@ module tq_pre_cand (
 
   wire framing = bind_bad | body_early | body_unclosed;
 
-  assign cand_idle  = (cand_state_q == CAND_IDLE) & ~cand_need_q;
+  assign cand_idle = (cand_state_q == CAND_IDLE) & ~cand_need_q;
   assign cand_ncand = ncand_q;
   assign cand_flags = flags_q;
   assign ev_ignored = body_ignored;
-  assign ev_missing = missing;
+  assign cand_missing = missing_q;
   assign ev_framing = framing;
 
   // ---------------------------------------------------------------------------
@@ -244,14 +247,19 @@ module tq_pre_cand (
       cand_addr_q <= {CAND_AW{1'b0}};
       ncand_q <= 3'd0;
       flags_q <= {TQ_FLAG_W{1'b0}};
+      missing_q <= 1'b0;
       cand_need_q <= 1'b0;
     end else begin
       if (resp_take & (cand_state_q != CAND_IDLE)) begin
         cand_need_q <= 1'b1;
       end
       if (desc_take) begin
-        ncand_q <= 3'd0;
-        flags_q <= {TQ_FLAG_W{1'b0}};
+        ncand_q   <= 3'd0;
+        flags_q   <= {TQ_FLAG_W{1'b0}};
+        missing_q <= 1'b0;
+      end
+      if (missing) begin
+        missing_q <= 1'b1;
       end
 
       case (cand_state_q)
@@ -344,9 +352,20 @@ module tq_pre_cand (
     end
   end
 
-  assign pre_s2_cand_hdr = {
-    hdr_q[{s2_slot, 2'd3}], hdr_q[{s2_slot, 2'd2}], hdr_q[{s2_slot, 2'd1}], hdr_q[{s2_slot, 2'd0}]
-  };
+  // Headers of the slot that stage 2 holds in the next cycle. A header is written at least
+  // 25 beats before its slot can reach stage 2, so the copy is never behind.
+  reg [TQ_MAX_CANDS*HDR_W-1:0] s2_hdr_q;
+
+  always @(posedge clk) begin
+    s2_hdr_q <= {
+      hdr_q[{s2_slot_next, 2'd3}],
+      hdr_q[{s2_slot_next, 2'd2}],
+      hdr_q[{s2_slot_next, 2'd1}],
+      hdr_q[{s2_slot_next, 2'd0}]
+    };
+  end
+
+  assign pre_s2_cand_hdr = s2_hdr_q;
 
   // candidate c starts at word 24 c
   wire [CAND_AW-1:0] rd_addr = {1'b0, inter_cand_idx, 4'b0000} + {2'b00, inter_cand_idx, 3'b000} +

@@ -41,7 +41,7 @@ module tq_regs_ws (
     output wire [  10:0] fetch_row,
     input  wire          tbl_grant,
     input  wire [ 127:0] tbl_quad,
-    // working set of slot pre_s2_slot
+    // working set of the stage-2 slot, pre_s2_slot one cycle ahead
     output wire [   5:0] ws_qp_y,
     output wire [   5:0] ws_qp_cb,
     output wire [   5:0] ws_qp_cr,
@@ -581,36 +581,90 @@ module tq_regs_ws (
   // ---------------------------------------------------------------------------
   // Stage-2 view
   // ---------------------------------------------------------------------------
-  wire [RATE_W-1:0] rate_sel = pre_s2_slot ? g_half[1].rate_q : g_half[0].rate_q;
-  wire [15:0] round_sel = pre_s2_slot ? g_half[1].round_q : g_half[0].round_q;
+  // pre_s2_slot names the slot that stage 2 holds in the next cycle, so the view is registered
+  // and no flop drives the select of several thousand bits. A half is written only before its
+  // done flag rises, which is one cycle after the last write, so the view is never behind.
+  reg [       TQ_QP_W-1:0] view_qp_y_q;
+  reg [       TQ_QP_W-1:0] view_qp_cb_q;
+  reg [       TQ_QP_W-1:0] view_qp_cr_q;
+  reg [          MF_W-1:0] view_mf_q;
+  reg [          LS_W-1:0] view_ls_q;
+  reg [TQ_LAMBDA_BITS-1:0] view_lambda_q;
+  reg [        RATE_W-1:0] view_rate_q;
+  reg [              15:0] view_round_q;
+  reg [              31:0] view_modebits0_q;
+  reg [              31:0] view_modebits1_q;
+  reg [              31:0] view_modebits2_q;
+  reg [              31:0] view_thr0_q;
+  reg [              31:0] view_thr1_q;
+  reg [               1:0] view_thr2_q;
+  reg                      view_policy_q;
+  reg                      view_ptype_q;
+  reg [ TQ_WIDTH_MB_W-1:0] view_width_q;
+  reg [TQ_HEIGHT_MB_W-1:0] view_height_q;
+  reg [   TQ_STREAM_W-1:0] view_stream_q;
+  reg [      TQ_TAG_W-1:0] view_tag_q;
+  reg [      TQ_MBX_W-1:0] view_mbx_q;
+  reg [      TQ_MBY_W-1:0] view_mby_q;
+  reg                      view_slice_q;
+  reg [      TQ_GEN_W-1:0] view_gen_q;
+  reg [               1:0] view_qid_q;
 
-  assign ws_qp_y        = pre_s2_slot ? g_half[1].qp_y_q : g_half[0].qp_y_q;
-  assign ws_qp_cb       = pre_s2_slot ? g_half[1].qp_cb_q : g_half[0].qp_cb_q;
-  assign ws_qp_cr       = pre_s2_slot ? g_half[1].qp_cr_q : g_half[0].qp_cr_q;
-  assign ws_mf          = pre_s2_slot ? g_half[1].mf_q : g_half[0].mf_q;
-  assign ws_ls          = pre_s2_slot ? g_half[1].ls_q : g_half[0].ls_q;
-  assign ws_lambda      = pre_s2_slot ? g_half[1].lambda_q : g_half[0].lambda_q;
-  assign ws_token       = rate_sel[TOKEN_W-1:0];
-  assign ws_level       = rate_sel[TOKEN_W+:LEVEL_W];
-  assign ws_last        = rate_sel[TOKEN_W+LEVEL_W+:LAST_W];
-  assign ws_round_intra = round_sel[ROUND_INTER_LSB-1:0];
-  assign ws_round_inter = round_sel[ROUND_INTER_LSB+:8];
-  assign ws_modebits0   = pre_s2_slot ? g_half[1].modebits0_q : g_half[0].modebits0_q;
-  assign ws_modebits1   = pre_s2_slot ? g_half[1].modebits1_q : g_half[0].modebits1_q;
-  assign ws_modebits2   = pre_s2_slot ? g_half[1].modebits2_q : g_half[0].modebits2_q;
-  assign ws_thr0        = pre_s2_slot ? g_half[1].thr0_q : g_half[0].thr0_q;
-  assign ws_thr1        = pre_s2_slot ? g_half[1].thr1_q : g_half[0].thr1_q;
-  assign ws_thr2        = {30'd0, pre_s2_slot ? g_half[1].thr2_q : g_half[0].thr2_q};
-  assign ws_policy      = pre_s2_slot ? g_half[1].policy_q : g_half[0].policy_q;
-  assign ws_ptype       = pre_s2_slot ? g_half[1].ptype_q : g_half[0].ptype_q;
-  assign ws_width       = pre_s2_slot ? g_half[1].width_q : g_half[0].width_q;
-  assign ws_height      = pre_s2_slot ? g_half[1].height_q : g_half[0].height_q;
-  assign ws_stream      = pre_s2_slot ? g_half[1].stream_q : g_half[0].stream_q;
-  assign ws_tag         = pre_s2_slot ? g_half[1].tag_q : g_half[0].tag_q;
-  assign ws_mbx         = pre_s2_slot ? g_half[1].mbx_q : g_half[0].mbx_q;
-  assign ws_mby         = pre_s2_slot ? g_half[1].mby_q : g_half[0].mby_q;
-  assign ws_slice       = pre_s2_slot ? g_half[1].slice_q : g_half[0].slice_q;
-  assign ws_gen         = pre_s2_slot ? g_half[1].gen_q : g_half[0].gen_q;
-  assign ws_qid         = pre_s2_slot ? g_half[1].qid_q : g_half[0].qid_q;
+  always @(posedge clk) begin
+    view_qp_y_q      <= pre_s2_slot ? g_half[1].qp_y_q : g_half[0].qp_y_q;
+    view_qp_cb_q     <= pre_s2_slot ? g_half[1].qp_cb_q : g_half[0].qp_cb_q;
+    view_qp_cr_q     <= pre_s2_slot ? g_half[1].qp_cr_q : g_half[0].qp_cr_q;
+    view_mf_q        <= pre_s2_slot ? g_half[1].mf_q : g_half[0].mf_q;
+    view_ls_q        <= pre_s2_slot ? g_half[1].ls_q : g_half[0].ls_q;
+    view_lambda_q    <= pre_s2_slot ? g_half[1].lambda_q : g_half[0].lambda_q;
+    view_rate_q      <= pre_s2_slot ? g_half[1].rate_q : g_half[0].rate_q;
+    view_round_q     <= pre_s2_slot ? g_half[1].round_q : g_half[0].round_q;
+    view_modebits0_q <= pre_s2_slot ? g_half[1].modebits0_q : g_half[0].modebits0_q;
+    view_modebits1_q <= pre_s2_slot ? g_half[1].modebits1_q : g_half[0].modebits1_q;
+    view_modebits2_q <= pre_s2_slot ? g_half[1].modebits2_q : g_half[0].modebits2_q;
+    view_thr0_q      <= pre_s2_slot ? g_half[1].thr0_q : g_half[0].thr0_q;
+    view_thr1_q      <= pre_s2_slot ? g_half[1].thr1_q : g_half[0].thr1_q;
+    view_thr2_q      <= pre_s2_slot ? g_half[1].thr2_q : g_half[0].thr2_q;
+    view_policy_q    <= pre_s2_slot ? g_half[1].policy_q : g_half[0].policy_q;
+    view_ptype_q     <= pre_s2_slot ? g_half[1].ptype_q : g_half[0].ptype_q;
+    view_width_q     <= pre_s2_slot ? g_half[1].width_q : g_half[0].width_q;
+    view_height_q    <= pre_s2_slot ? g_half[1].height_q : g_half[0].height_q;
+    view_stream_q    <= pre_s2_slot ? g_half[1].stream_q : g_half[0].stream_q;
+    view_tag_q       <= pre_s2_slot ? g_half[1].tag_q : g_half[0].tag_q;
+    view_mbx_q       <= pre_s2_slot ? g_half[1].mbx_q : g_half[0].mbx_q;
+    view_mby_q       <= pre_s2_slot ? g_half[1].mby_q : g_half[0].mby_q;
+    view_slice_q     <= pre_s2_slot ? g_half[1].slice_q : g_half[0].slice_q;
+    view_gen_q       <= pre_s2_slot ? g_half[1].gen_q : g_half[0].gen_q;
+    view_qid_q       <= pre_s2_slot ? g_half[1].qid_q : g_half[0].qid_q;
+  end
+
+  assign ws_qp_y        = view_qp_y_q;
+  assign ws_qp_cb       = view_qp_cb_q;
+  assign ws_qp_cr       = view_qp_cr_q;
+  assign ws_mf          = view_mf_q;
+  assign ws_ls          = view_ls_q;
+  assign ws_lambda      = view_lambda_q;
+  assign ws_token       = view_rate_q[TOKEN_W-1:0];
+  assign ws_level       = view_rate_q[TOKEN_W+:LEVEL_W];
+  assign ws_last        = view_rate_q[TOKEN_W+LEVEL_W+:LAST_W];
+  assign ws_round_intra = view_round_q[ROUND_INTER_LSB-1:0];
+  assign ws_round_inter = view_round_q[ROUND_INTER_LSB+:8];
+  assign ws_modebits0   = view_modebits0_q;
+  assign ws_modebits1   = view_modebits1_q;
+  assign ws_modebits2   = view_modebits2_q;
+  assign ws_thr0        = view_thr0_q;
+  assign ws_thr1        = view_thr1_q;
+  assign ws_thr2        = {30'd0, view_thr2_q};
+  assign ws_policy      = view_policy_q;
+  assign ws_ptype       = view_ptype_q;
+  assign ws_width       = view_width_q;
+  assign ws_height      = view_height_q;
+  assign ws_stream      = view_stream_q;
+  assign ws_tag         = view_tag_q;
+  assign ws_mbx         = view_mbx_q;
+  assign ws_mby         = view_mby_q;
+  assign ws_slice       = view_slice_q;
+  assign ws_gen         = view_gen_q;
+  assign ws_qid         = view_qid_q;
 
 endmodule

@@ -250,10 +250,9 @@ package tb_pre_pkg;
                        (!same && tag_valid[gs] && ((last_tag[gs] - gt) & 15) <= 7)) begin
             head++;
           end else begin
-            if (m.kept) begin
-              m.flags[0] = 1'b1;
-              ev_missing.push_back(m.stream);
-            end
+            // only an MB that goes on to stage 2 sets CAND_MISSING
+            if (m.kept) m.flags[0] = 1'b1;
+            if (m.kept && !m.bad) ev_missing.push_back(m.stream);
             break;
           end
         end
@@ -709,6 +708,79 @@ module tb_pre;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Misplaced MBs that no group names
+  // ---------------------------------------------------------------------------
+  // A misplaced MB is started, flagged and dropped without waiting for a group, and it raises
+  // its abort one cycle after its descriptor, for the open picture or else its own.
+  task automatic send_stray(pre_mb m, int abort_stream, int abort_tag);
+    int descs = desc_seen;
+    m.slice = 1'b0;
+    m.kept  = 1'b1;
+    m.bad   = 1'b1;
+    model.mbs.push_back(m);
+    model.ev_malformed.push_back(m.stream);
+    model.dq_drops++;
+    fork
+      send_mb(m);
+      begin
+        do @(posedge clk); while (!pre_desc_valid);
+        if (pre_abort_valid) fail("misplaced descriptor raised its abort in its own cycle");
+        @(posedge clk);
+        if (!pre_abort_valid || pre_abort_stream != 3'(abort_stream) ||
+            pre_abort_tag != 4'(abort_tag)) begin
+          fail($sformatf("no abort request for stream %0d tag %0d after a misplaced descriptor",
+                         abort_stream, abort_tag));
+        end
+      end
+    join
+    for (int i = 0; i < 200 && !(dut.src_state_q == 0 && dut.slot_drain_q == 2'b00); i++)
+      @(negedge clk);
+    if (dut.src_state_q != 0) fail("misplaced MB still waits for a group");
+    if (desc_seen != descs + 1) fail("misplaced descriptor not taken");
+  endtask
+
+  task automatic test_stray();
+    int first;
+
+    // Stray MB of the closed picture 6 of stream 7, with no group sent
+    send_stray(model.new_mb(7, 6, 1, 0), 7, 6);
+
+    // The source goes on with the next picture
+    first = model.kept.size();
+    for (int x = 0; x < 4; x++) begin
+      pre_mb m = model.new_mb(7, 7, x, 0);
+      m.kept = 1'b1;
+      model.mbs.push_back(m);
+      model.kept.push_back(m);
+    end
+    fork
+      for (int x = 0; x < 4; x++) send_mb(model.kept[first+x]);
+      for (int x = 0; x < 4; x++) send_group(model.group(7, 7, x, 0, GRP_OK, 0));
+      stage2(first);
+    join
+
+    // Stray MB of stream 6 while the head group is of a picture of stream 5 that has not
+    // started, which an MB that goes on would count as missing
+    send_group(model.group(5, 0, 0, 0, GRP_OK, 0));
+    repeat (4) @(negedge clk);
+    send_stray(model.new_mb(6, 3, 2, 0), 6, 3);
+
+    // The waiting group binds to the first MB of its picture
+    first = model.kept.size();
+    for (int x = 0; x < 4; x++) begin
+      pre_mb m = model.new_mb(5, 0, x, 0);
+      m.kept = 1'b1;
+      model.mbs.push_back(m);
+      model.kept.push_back(m);
+    end
+    fork
+      for (int x = 0; x < 4; x++) send_mb(model.kept[first+x]);
+      for (int x = 1; x < 4; x++) send_group(model.group(5, 0, x, 0, GRP_OK, 0));
+      stage2(first);
+    join
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -738,6 +810,8 @@ module tb_pre;
     wait (source_done && kept_seen == model.kept.size() && dut.src_state_q == 0);
     repeat (50) @(negedge clk);
     test_second_abort();
+    repeat (50) @(negedge clk);
+    test_stray();
     repeat (50) @(negedge clk);
 
     if (pre_s2_valid) fail("stage 2 offered an MB beyond the expected ones");

@@ -801,7 +801,11 @@ module tb_regs;
       pre_s2_slot <= 1'b0;
       @(negedge clk);
       check_ws(11, 48, 5, 2, 1, 0, 1'b0, 2, q0);
+      // the view follows pre_s2_slot one cycle later
       pre_s2_slot <= 1'b1;
+      #1;
+      check_eq(ws_qp_y, 48, "ws_qp_y before the edge that takes the new slot");
+      check_eq(ws_mbx, 1, "ws_mbx before the edge that takes the new slot");
       @(negedge clk);
       check_ws(11, 51, 5, 2, 2, 0, 1'b0, 2, q1);
       retire(q0);
