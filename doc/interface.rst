@@ -142,7 +142,7 @@ A packet whose TLAST is not on beat 48 is malformed. The engine stops taking
 pixels at the first TLAST, or after beat 48 it skips beats up to and
 including the next TLAST. A descriptor whose position is not the next MB of
 its stream's current picture in raster order, or that names another stream
-or picture while a picture is unfinished, is malformed too. A malformed
+or picture while a picture is unfinished, is misplaced and malformed too. A malformed
 packet sets ``SRC_MALFORMED`` and aborts the current picture as an ABORT
 command would (Section 10). A descriptor outside its bank's picture size is
 dropped and flagged the same way.
@@ -213,7 +213,11 @@ and ``CAND_IGNORED`` is set. A group of an I picture with wrong framing gives
 NOCAND and ``CAND_FRAMING`` like one of a P picture, and sets neither IGNORED
 nor ``CAND_IGNORED``. An empty group in an I picture sets nothing. The
 group of an MB that is dropped is consumed and discarded as soon as it
-reaches the head of the input. The record flags of Table 6 show each case,
+reaches the head of the input, except for a misplaced MB (Section 4). A
+misplaced MB takes no group and waits for none. It is dropped once its
+packet has ended, even if no group ever arrives, and a group sent for it
+meets the rules above like any group that no MB names. The record flags of
+Table 6 show each case,
 and ``cand_count`` is the number of candidates bound in a P picture (0 with
 NOCAND and in I pictures).
 
@@ -506,17 +510,16 @@ A malformed source packet (Section 4) raises the same abort internally for
 the picture that is entering, or for the packet's own picture when it is
 still open, and never sets ``ABORT_IGNORED``. A packet of the wrong length
 raises it after its last beat is taken. A misplaced descriptor raises it in
-the cycle the descriptor is accepted, and the abort is accepted in that
-cycle, so a picture that has entered completely is aborted by a stray MB of
-its own while any MB of it has not left both outputs. A (0,0) descriptor
+the cycle after the descriptor is accepted, and the abort is accepted in that
+cycle. A picture that has entered completely is therefore aborted by a stray
+MB of its own only if the picture is still open one cycle after the stray
+descriptor is accepted. A (0,0) descriptor
 that arrives while another picture is still entering aborts that picture and
 then starts its own. Its abort is accepted in the cycle of that picture
 start, so the markers of the cut picture carry the generation from before the
 start, whether or not the start takes a commit. An internal abort that meets
 an ABORT write accepted in the same cycle is accepted one cycle later, and
-keeps the generation of the cycle in which it was raised. Whether a misplaced
-MB, which is dropped, also sets ``CAND_MISSING`` is not specified. The engine
-may set it.
+keeps the generation of the cycle in which it was raised.
 
 11 Errors
 =========
@@ -541,6 +544,14 @@ Bit  Name              Event
                        or a write with a strobe low
 8    COMMIT_IGNORED    a commit arrived while one was pending (any stream)
 ==== ================= ======================================================
+
+``CAND_MISSING`` is set only by an MB that is decided intra-only because no
+group was bound to it, when the MB leaves stage 1 for stage 2. An MB that is
+dropped in stage 1 never sets it, whatever the candidate input holds. Such
+MBs are misplaced or malformed MBs, MBs outside their picture, MBs of an
+aborted picture and MBs of a disabled or uncommitted stream. An MB of an
+aborted picture has set it only when it left stage 1 before the abort was
+accepted.
 
 12 Concurrent requests
 ======================

@@ -103,8 +103,9 @@ regs_ws_done           regs  2     per slot: working set complete
 nbr_fetch_done         nbr   2     per slot: top context complete
 pre_s2_valid           pre   1     slot pre_s2_slot holds a complete MB
 pre_s2_slot            pre   1     stage-2 slot
-pre_s2_slot_ws         pre   1     copy for tq_regs_ws (fan-out split)
-pre_s2_slot_nbr        pre   1     copy for tq_nbr
+pre_s2_slot_ws         pre   1     stage-2 slot of the next cycle, for the
+                                   registered working-set view
+pre_s2_slot_nbr        pre   1     stage-2 slot, for tq_nbr
 pre_s2_qid             pre   2     its queue entry
 pre_s2_ncand           pre   3     bound candidates (0 to 4)
 pre_s2_flags           pre   7     record flags (interface Table 6)
@@ -114,6 +115,24 @@ cost_s2_release        cost  1     pulse: stage 2 frees its slot
 
 ``regs_ws_done[s]`` and ``nbr_fetch_done[s]`` clear on ``pre_s1_start`` for
 slot ``s`` and set when the fetch completes.
+
+``pre_s2_slot_ws`` is ``pre_s2_slot`` inverted by ``cost_s2_release``. The
+working set and the candidate headers register the half of that slot every
+cycle, so the wide selects start at the release flop of stage 2 and end at
+flops, and stage 2 sees registered values. A half is written only while its
+slot fills, and the last write comes at least one cycle before the fill can
+complete, so the registered view is never behind. Synthesis merges flops
+that always hold the same value, so separate copies of the slot pointer
+would not split the fan-out.
+
+A misplaced descriptor (interface Section 4) gives up the pairing at once,
+as an aborted MB does, and raises its internal abort from a flop one cycle
+after it is taken, to keep the descriptor compare off the open-picture
+registers of tq_regs_pic. A restart raises its abort in its own cycle, with
+the stream and tag of the entering picture taken from flops, so that the
+abort meets the picture start. ``CAND_MISSING`` is raised when the MB
+completes stage 1 and goes on to stage 2, not when its pairing finds no
+group.
 
 2.2 Descriptor resolution
 -------------------------
@@ -180,7 +199,9 @@ pre_cand_data        pre   128   one cycle later
 On ``pre_s1_start`` tq_regs_ws reads the MB's queue entry and fetches its
 working set from the table RAM into the slot's half. It snapshots the bank
 scalars too, so stage 2 never reads a bank. Table 4 lists its stage-2
-outputs, which show the half selected by ``pre_s2_slot``.
+outputs. They are flops, loaded every cycle from the half of the slot that
+``pre_s2_slot_ws`` names, so they show the stage-2 slot of the current
+cycle.
 
 Table 4. Working set.
 
