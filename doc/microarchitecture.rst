@@ -117,8 +117,8 @@ cost_s2_release        cost  1     pulse: stage 2 frees its slot
 slot ``s`` and set when the fetch completes.
 
 ``pre_s2_slot_ws`` is ``pre_s2_slot`` inverted by ``cost_s2_release``. The
-working set and the candidate headers register the half of that slot every
-cycle, so the wide selects start at the release flop of stage 2 and end at
+working set (but for ``ws_lambda``) and the candidate headers register the
+half of that slot every cycle, so the wide selects start at the release flop of stage 2 and end at
 flops, and stage 2 sees registered values. A half is written only while its
 slot fills, and the last write comes at least one cycle before the fill can
 complete, so the registered view is never behind. Synthesis merges flops
@@ -201,7 +201,9 @@ working set from the table RAM into the slot's half. It snapshots the bank
 scalars too, so stage 2 never reads a bank. Table 4 lists its stage-2
 outputs. They are flops, loaded every cycle from the half of the slot that
 ``pre_s2_slot_ws`` names, so they show the stage-2 slot of the current
-cycle.
+cycle. ``ws_lambda`` is the exception. It feeds every lambda-rate multiplier,
+so it stays a 16-bit mux behind a registered copy of the slot, which
+synthesis can duplicate to split the fan-out.
 
 Table 4. Working set.
 

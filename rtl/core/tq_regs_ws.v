@@ -589,7 +589,6 @@ module tq_regs_ws (
   reg [       TQ_QP_W-1:0] view_qp_cr_q;
   reg [          MF_W-1:0] view_mf_q;
   reg [          LS_W-1:0] view_ls_q;
-  reg [TQ_LAMBDA_BITS-1:0] view_lambda_q;
   reg [        RATE_W-1:0] view_rate_q;
   reg [              15:0] view_round_q;
   reg [              31:0] view_modebits0_q;
@@ -610,13 +609,24 @@ module tq_regs_ws (
   reg [      TQ_GEN_W-1:0] view_gen_q;
   reg [               1:0] view_qid_q;
 
+  // Lambda feeds every lambda-rate multiplier of stage 2. It stays a narrow mux behind the
+  // registered slot, because synthesis can copy a mux to split that fan-out but not a flop.
+  reg                      s2_slot_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_slot_q <= 1'b0;
+    end else begin
+      s2_slot_q <= pre_s2_slot;
+    end
+  end
+
   always @(posedge clk) begin
     view_qp_y_q      <= pre_s2_slot ? g_half[1].qp_y_q : g_half[0].qp_y_q;
     view_qp_cb_q     <= pre_s2_slot ? g_half[1].qp_cb_q : g_half[0].qp_cb_q;
     view_qp_cr_q     <= pre_s2_slot ? g_half[1].qp_cr_q : g_half[0].qp_cr_q;
     view_mf_q        <= pre_s2_slot ? g_half[1].mf_q : g_half[0].mf_q;
     view_ls_q        <= pre_s2_slot ? g_half[1].ls_q : g_half[0].ls_q;
-    view_lambda_q    <= pre_s2_slot ? g_half[1].lambda_q : g_half[0].lambda_q;
     view_rate_q      <= pre_s2_slot ? g_half[1].rate_q : g_half[0].rate_q;
     view_round_q     <= pre_s2_slot ? g_half[1].round_q : g_half[0].round_q;
     view_modebits0_q <= pre_s2_slot ? g_half[1].modebits0_q : g_half[0].modebits0_q;
@@ -643,7 +653,7 @@ module tq_regs_ws (
   assign ws_qp_cr       = view_qp_cr_q;
   assign ws_mf          = view_mf_q;
   assign ws_ls          = view_ls_q;
-  assign ws_lambda      = view_lambda_q;
+  assign ws_lambda      = s2_slot_q ? g_half[1].lambda_q : g_half[0].lambda_q;
   assign ws_token       = view_rate_q[TOKEN_W-1:0];
   assign ws_level       = view_rate_q[TOKEN_W+:LEVEL_W];
   assign ws_last        = view_rate_q[TOKEN_W+LEVEL_W+:LAST_W];
