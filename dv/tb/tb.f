@@ -6,6 +6,7 @@ dv/tb/tq_tb_if.sv
 dv/tb/tq_tb_pkg.sv
 dv/tb/tq_tb_switch_mon.sv
 dv/tb/tq_tb_fetch_mon.sv
+dv/tb/tq_tb_bank_mon.sv
 dv/sva/tq_regs_chk.sv
 dv/sva/tq_pre_chk.sv
 dv/sva/tq_nbr_chk.sv

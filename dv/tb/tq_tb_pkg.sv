@@ -27,6 +27,7 @@ package tq_tb_pkg;
   `include "tq_tb_env.svh"
   typedef class tq_abort_out_tests;
   typedef class tq_probe_tests;
+  typedef class tq_err_tests;
   `include "tq_tb_tests.svh"
   `include "tq_tb_me.svh"
   `include "tq_tb_tests_ctrl.svh"
@@ -36,5 +37,6 @@ package tq_tb_pkg;
   `include "tq_tb_tests_abort_out.svh"
   `include "tq_tb_tests_table.svh"
   `include "tq_tb_tests_probe.svh"
+  `include "tq_tb_tests_err.svh"
 
 endpackage

@@ -124,6 +124,151 @@ class tq_decode;
 endclass
 
 // -----------------------------------------------------------------------------
+// Bank references of the descriptor queue
+// -----------------------------------------------------------------------------
+// tq_tb_bank_mon feeds this from the descriptor answers and the queue releases
+// (pre_dq_drop, out_dq_retire) inside tq_top. The scoreboard gives the bank
+// that each descriptor taken at the source port must reference. Edges are
+// counted by the monitor, and the first access cycle of every APB transfer is
+// kept in the same count, so that a bank write is judged by the references of
+// the cycle in which the engine decides it.
+class tq_bank_probe;
+  static bit     bound;
+  static int     desc_key     [$];  // descriptors taken, oldest first
+  static int     desc_bank    [$];  // bank they must reference, -1 for none
+  static int     asked_bank   [$];  // presented to the register file, not answered
+  static int     entry_bank   [4];  // bank of each queue entry, -1 when free
+  static longint event_edge   [16][$];
+  static int     event_delta  [16][$];
+  static int     base_refs    [16];  // references before the oldest kept event
+  static longint access_start;  // edge of the first access cycle of the current transfer
+  static bit     in_access;
+  static int     allocs;
+  static int     releases;
+  static int     skipped;  // descriptors taken that were never presented
+  static longint last_release [16];
+  static bit     last_retire  [16];  // the latest release of a bank was a retire
+
+  static function int key(int stream, int tag, int mbx, int mby);
+    return ((stream * 16 + tag) * 256 + mby) * 256 + mbx;
+  endfunction
+
+  static function void reset();
+    desc_key.delete();
+    desc_bank.delete();
+    asked_bank.delete();
+    foreach (entry_bank[i]) entry_bank[i] = -1;
+    for (int b = 0; b < 16; b++) begin
+      event_edge[b].delete();
+      event_delta[b].delete();
+      base_refs[b]    = 0;
+      last_release[b] = -100;
+    end
+    in_access = 1'b0;
+  endfunction
+
+  // scoreboard: a descriptor taken at the port
+  static function void taken(int stream, int tag, int mbx, int mby, int bank);
+    desc_key.push_back(key(stream, tag, mbx, mby));
+    desc_bank.push_back(bank);
+  endfunction
+
+  // monitor: pre_desc_valid
+  static function void present(int stream, int tag, int mbx, int mby);
+    int wanted = key(stream, tag, mbx, mby);
+    while (desc_key.size() > 0 && desc_key[0] != wanted) begin
+      void'(desc_key.pop_front());
+      void'(desc_bank.pop_front());
+      skipped++;
+    end
+    if (desc_key.size() == 0) begin
+      tq_tb_report::note_fail($sformatf(
+                              "descriptor of stream %0d tag %0d (%0d,%0d) presented but never taken at the port",
+                              stream, tag, mbx, mby));
+      asked_bank.push_back(-1);
+      return;
+    end
+    void'(desc_key.pop_front());
+    asked_bank.push_back(desc_bank.pop_front());
+  endfunction
+
+  static function void note(int bank, longint at, int delta);
+    event_edge[bank].push_back(at);
+    event_delta[bank].push_back(delta);
+    while (event_edge[bank].size() > 0 && event_edge[bank][0] < at - 256) begin
+      base_refs[bank] += event_delta[bank].pop_front();
+      void'(event_edge[bank].pop_front());
+    end
+  endfunction
+
+  // monitor: regs_rsp_valid
+  static function void answer(bit drop, int qid, longint at);
+    int bank;
+    if (asked_bank.size() == 0) begin
+      tq_tb_report::note_fail("descriptor answer with no descriptor presented");
+      return;
+    end
+    bank = asked_bank.pop_front();
+    if (drop) return;
+    if (bank < 0) begin
+      tq_tb_report::note_fail($sformatf(
+                              "queue entry %0d taken by an MB of a stream without an enabled bank",
+                              qid));
+      return;
+    end
+    if (entry_bank[qid] >= 0)
+      tq_tb_report::note_fail($sformatf("queue entry %0d taken while it holds bank %0d", qid,
+                                        entry_bank[qid]));
+    entry_bank[qid] = bank;
+    allocs++;
+    note(bank, at, 1);
+  endfunction
+
+  // monitor: pre_dq_drop or out_dq_retire
+  static function void release_entry(int qid, longint at, bit retire);
+    int bank = entry_bank[qid];
+    if (bank < 0) begin
+      tq_tb_report::note_fail($sformatf("queue entry %0d released while free", qid));
+      return;
+    end
+    entry_bank[qid] = -1;
+    releases++;
+    last_release[bank] = at;
+    last_retire[bank]  = retire;
+    note(bank, at, -1);
+  endfunction
+
+  // monitor: APB access phase
+  static function void apb(bit access, bit ready, longint at);
+    if (access && !in_access) access_start = at;
+    in_access = access && !ready;
+  endfunction
+
+  // MBs holding a bank in the cycle that ends at an edge. An entry taken at
+  // the answer's edge counts from that cycle. A release pulse marks the cycle
+  // in which its MB is sent or dropped, so the MB no longer counts in it.
+  static function int refs_at(int bank, longint at);
+    int count = base_refs[bank];
+    for (int i = 0; i < event_edge[bank].size(); i++) begin
+      if (event_delta[bank][i] > 0 && event_edge[bank][i] <= at) count++;
+      if (event_delta[bank][i] < 0 && event_edge[bank][i] <= at) count--;
+    end
+    return count;
+  endfunction
+
+  static function int refs(int bank);
+    int count = base_refs[bank];
+    for (int i = 0; i < event_delta[bank].size(); i++) count += event_delta[bank][i];
+    return count;
+  endfunction
+
+  // the edge of the latest reference change of a bank
+  static function longint last_change(int bank);
+    return (event_edge[bank].size() > 0) ? event_edge[bank][$] : -1000;
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
 // Per-MB entry and per-stream mirror
 // -----------------------------------------------------------------------------
 typedef enum int {
@@ -166,11 +311,13 @@ class tq_stream_mirror;
   int     open_tags                                                            [$];
   bit     open_unknown;  // a dropped picture started, whose end is not defined
   longint changed;  // cycle of the last mirrored change
+  longint switched;  // cycle of the last commit write or commit taken
 
   function new(int stream);
     active_bank = 2 * stream + 1;
     shadow_bank = 2 * stream;
     changed     = -100;
+    switched    = -100;
   endfunction
 endclass
 
@@ -305,6 +452,7 @@ class tq_scoreboard;
     resync_groups = 1'b1;
     entering = 1'b0;
     foreach (pending_edge[i]) pending_edge[i] = 1'b0;
+    tq_bank_probe::reset();
     model.reset();
   endfunction
 
@@ -378,8 +526,15 @@ class tq_scoreboard;
       // The descriptor is handled ahead of the APB transfer of the same edge:
       // a picture start does not see a commit or S_CTRL write completing with it.
       if (src_vif.mon_cb.tvalid && src_vif.mon_cb.tready) begin
-        if (src_beat == 0 && src_vif.mon_cb.tdata[23:8] == 0) note_race(src_vif.mon_cb.tdata[2:0]);
-        source_beat(src_vif.mon_cb.tdata, src_vif.mon_cb.tlast);
+        bit [63:0] d = src_vif.mon_cb.tdata;
+        bit head = src_beat == 0;
+        if (head && d[23:8] == 0) note_race(d[2:0]);
+        source_beat(d, src_vif.mon_cb.tlast);
+        if (head) begin
+          tq_stream_mirror m = st[d[2:0]];
+          tq_bank_probe::taken(d[2:0], d[7:4], d[15:8], d[23:16],
+                               (m.active_valid && m.sampled_enable) ? m.active_bank : -1);
+        end
       end
       if (apb_vif.mon_cb.psel && apb_vif.mon_cb.penable && apb_vif.mon_cb.pready)
         apb_transfer(apb_vif.mon_cb.pwrite, apb_vif.mon_cb.paddr, apb_vif.mon_cb.pwdata,
@@ -517,19 +672,15 @@ class tq_scoreboard;
       if (!in_order) begin
         malformed_abort(ent_stream, ent_tag);
 
-        // The engine may pair a misplaced MB before it drops it, so a missing
-        // group may be flagged for it.
+        // A misplaced MB is dropped without a group and never sets CAND_MISSING.
         if (!(mbx == 0 && mby == 0)) begin
-          missing_sent = 1'b1;
           cur_src = null;
           return;
         end
       end
     end else if (!(mbx == 0 && mby == 0) && m.pic_started && m.active_valid && m.sampled_enable) begin
       // No picture entering: the packet aborts its own picture if still open.
-      // Like any misplaced MB it may be paired before it is dropped.
       malformed_abort(stream, tag);
-      missing_sent = 1'b1;
       cur_src = null;
       return;
     end
@@ -543,6 +694,7 @@ class tq_scoreboard;
         m.active_valid = 1'b1;
         m.pending = 1'b0;
         m.gen = (m.gen + 1) % 256;
+        m.switched = sys.cycle;
         check_image(m.active_bank);
       end
       m.sampled_enable = m.enable;
@@ -690,6 +842,60 @@ class tq_scoreboard;
     return bank_inflight[bank] > 0 && aborted_inflight(bank) == bank_inflight[bank];
   endfunction
 
+  // The queue probe gives the references of the cycle in which the engine
+  // decides the write, the first cycle of its access phase, so a write to a
+  // bank that only aborted MBs hold is judged like any other. Only a commit
+  // written or taken within a few cycles leaves the outcome open, because
+  // the mirror sees those at the port and the engine a cycle later.
+  int bank_writes_exact;
+  int bank_writes_open;
+  int bank_races[int];  // first access cycle minus last release, by value
+
+  function void bank_write_exact(string where, int bank, bit err);
+    tq_stream_mirror m = st[bank/2];
+    longint decided = tq_bank_probe::access_start;
+    int held = tq_bank_probe::refs_at(bank, decided);
+    bit role = (m.active_valid && m.active_bank == bank) || m.pending || pending_edge[bank/2];
+    bit predicted = role || held > 0;
+    longint since = decided - tq_bank_probe::last_release[bank];
+    if (!predicted && sys.cycle - m.switched <= 6) begin
+      bank_writes_open++;
+      return;
+    end
+    bank_writes_exact++;
+    if (since >= -4 && since <= 8) begin
+      if (!bank_races.exists(int'(since))) bank_races[int'(since)] = 0;
+      bank_races[int'(since)]++;
+    end
+    tq_tb_report::check(err == predicted, $sformatf(
+                        "%s: bank %0d write %s, expected %s (active %0d valid %0d pending %0d, %0d MBs hold it in the first access cycle, last release %0d cycles before it)",
+                        where, bank, tq_tb_report::choose(err, "rejected", "accepted"),
+                        tq_tb_report::choose(predicted, "rejected", "accepted"), m.active_bank,
+                        m.active_valid, m.pending, held, since));
+
+    // An MB that is not aborted holds its bank until both its packets have left.
+    tq_tb_report::check(held > 0 || live_inflight(bank) == 0, $sformatf(
+                        "%s: bank %0d free in the engine while %0d MBs that use it have not left",
+                        where, bank, live_inflight(bank)));
+  endfunction
+
+  function bit missing_in_flight();
+    if (cur_src != null && cur_src.pairing == PAIR_MISSING) return 1'b1;
+    foreach (rec_q[i]) if (rec_q[i].pairing == PAIR_MISSING) return 1'b1;
+    foreach (pix_q[i]) if (pix_q[i].pairing == PAIR_MISSING) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // MBs not aborted that use a bank, leaving out one whose descriptor came
+  // after the first access cycle of the write being judged
+  function int live_inflight(int bank);
+    int count = bank_inflight[bank] - aborted_inflight(bank);
+    if (cur_src != null && cur_src.bank == bank &&
+        (abort_gen.exists(16 * cur_src.stream + cur_src.tag) || sys.cycle - last_desc_cycle <= 4))
+      count--;
+    return count;
+  endfunction
+
   function void apb_transfer(bit write, bit [16:0] addr, bit [31:0] wdata, bit [3:0] strb,
                              bit [31:0] rdata, bit err);
     int index;
@@ -723,6 +929,7 @@ class tq_scoreboard;
           end else begin
             st[index].pending = 1'b1;
             st[index].changed = sys.cycle;
+            st[index].switched = sys.cycle;
           end
         end
       end
@@ -734,13 +941,19 @@ class tq_scoreboard;
       AC_W1C: begin
         tq_tb_report::check(!err, {where, ": PSLVERR on ERR"});
         for (int b = 0; b < 9; b++) if (wdata[b]) err_must[b] = 1'b0;
+
+        // CAND_MISSING may come back only for an MB without a group that is
+        // still in the engine.
+        if (wdata[TB_ERR_CAND_MISSING]) missing_sent = missing_in_flight();
       end
       AC_BANK_SCALAR, AC_TABLE: begin
         bit predicted = bank_write_rejected(index);
         tq_stream_mirror m = st[index/2];
         bit loose = bank_loose(index) && !(m.active_valid && m.active_bank == index) &&
             !m.pending && !pending_edge[index/2];
-        if (!loose && (predicted || bank_settled(index)))
+        if (tq_bank_probe::bound) begin
+          bank_write_exact(where, index, err);
+        end else if (!loose && (predicted || bank_settled(index)))
           tq_tb_report::check(err == predicted, $sformatf(
                               "%s: bank %0d write %s, expected %s (active %0d valid %0d pending %0d in flight %0d)",
                               where,
@@ -832,7 +1045,16 @@ class tq_scoreboard;
           r[16] == (m.open_tags.size() > 0), $sformatf(
           "%s: PIC_OPEN %0d with %0d pictures open", where, r[16], m.open_tags.size()));
     writable = !m.pending && bank_inflight[m.shadow_bank] == 0;
-    if (bank_settled(m.shadow_bank) && (m.pending || !bank_loose(m.shadow_bank)))
+    if (tq_bank_probe::bound) begin
+      // judged by the engine's references once they have been still for a while
+      writable = !m.pending && tq_bank_probe::refs(m.shadow_bank) == 0;
+      if (tq_bank_probe::last_change(m.shadow_bank) < tq_bank_probe::access_start - 4 &&
+          sys.cycle - m.switched > 6)
+        tq_tb_report::check(r[3] == writable, $sformatf(
+                            "%s: SHADOW_WRITABLE %0d, expected %0d (shadow bank %0d, pending %0d, %0d MBs hold it)",
+                            where, r[3], writable, m.shadow_bank, m.pending,
+                            tq_bank_probe::refs(m.shadow_bank)));
+    end else if (bank_settled(m.shadow_bank) && (m.pending || !bank_loose(m.shadow_bank)))
       tq_tb_report::check(r[3] == writable, $sformatf(
                           "%s: SHADOW_WRITABLE %0d, mirror %0d (shadow bank %0d, pending %0d, %0d MBs in flight)",
                           where,

@@ -851,6 +851,7 @@ class tq_tests;
       "rand_probe", "cand_framing_i", "regs_edges", "malformed_open", "malformed_restart",
           "group_window", "abort_burst", "abort_tail":
       tq_probe_tests::launch(env, name);
+      "stray_closed", "cand_missing_rule", "abort_bank_race": tq_err_tests::launch(env, name);
       "zero_cand":      zero_cand();
       "regs":           regs();
       "reset_mid":      reset_mid();
