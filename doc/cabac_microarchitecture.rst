@@ -1,0 +1,241 @@
+.. ============================================================================
+.. cabac_microarchitecture.rst : units and internal interfaces of the coder
+.. ============================================================================
+
+================================
+Tambaqui CABAC Microarchitecture
+================================
+
+1 Design
+========
+
+The coder has six units on one clock. Records enter ``tq_cabac_in``, which
+writes them into a four-slot record buffer and forms per-block summaries.
+``tq_cabac_se`` takes the oldest complete MB, asks ``tq_cabac_nbr`` for its
+neighbor context, and walks its syntax elements, one bin a cycle, into
+``tq_cabac_ae``. The arithmetic coder sends bytes to ``tq_cabac_nal``, which
+packs NAL units onto the output. ``tq_cabac_regs`` holds the registers and
+the slice queues. Shared widths and encodings are in
+``rtl/include/tq_cabac_defs.vh`` and the standard's constant tables in
+``rtl/include/tq_cabac_tables.vh``. The RAM and reset wrappers
+(``tq_ram_sp``, ``tq_rst_sync``) are those of Tambaqui-MD.
+
+Table 1 lists the units. Module names carry the prefix ``tq_cabac_`` and
+every signal leaving a unit carries the unit's prefix (``in_``, ``nbr_``,
+``se_``, ``ae_``, ``nal_``, ``regs_``).
+
+Table 1. Units.
+
+============== ================= =============================================
+Unit           Module            Function
+============== ================= =============================================
+Register file  tq_cabac_regs     APB4 slave, staging registers, slice queues
+                                 (header bits in a 256 x 128 RAM, parameters
+                                 in flops), binding, flags, counters
+Record input   tq_cabac_in       input register, framing and order checks,
+                                 picture and slice tracking, record buffer
+                                 (256 x 128 RAM), summaries, lookahead, cuts
+Neighbors      tq_cabac_nbr      top store (256 x 64 RAM), left context,
+                                 availability, skip decision, ctxIdxInc
+                                 inputs of edge neighbors
+Sequencer      tq_cabac_se       syntax elements, binarization, context
+                                 selection, bin tokens
+Arithmetic     tq_cabac_ae       context states, initialization, range and
+coder                            low update, carry resolution, flush
+NAL packer     tq_cabac_nal      start code, header bits, alignment, bytes,
+                                 zero words, emulation prevention, output
+Top            tq_cabac          ports, reset synchronizer, wiring
+============== ================= =============================================
+
+Submodules of a unit carry the unit's name as their prefix (for example
+``tq_cabac_ae_init``).
+
+2 Record input to sequencer and neighbors
+=========================================
+
+``tq_cabac_in`` presents the MB of the oldest occupied slot (the head slot)
+on the ``in_mb_*`` outputs of Table 2, all from flops, while ``in_mb_valid``
+is high. ``in_mb_valid`` rises once the slot is complete and its
+``in_mb_eos`` is known, or once the slot is marked cut. ``in_mb_cut`` can
+rise later while the slot is presented, and then stays high until the slot
+is released. The sequencer releases the head slot with a one-cycle
+``se_mb_done``, after its last read of the slot has returned and it holds
+every field it still needs. The next slot is presented no earlier than the
+cycle after ``se_mb_done``.
+
+Table 2. Head-slot outputs of ``tq_cabac_in``.
+
+==================== ====== ====================================================
+Signal               Width  Meaning
+==================== ====== ====================================================
+in_mb_valid          1      the head slot is ready
+in_mb_slot           2      its slot number, for ``se_rd_slot``
+in_mb_cut            1      its picture is cut; it is not coded
+in_mb_stream         3      stream
+in_mb_tag            4      picture tag
+in_mb_x, in_mb_y     8, 8   position
+in_mb_type           3      record ``mb_type``
+in_mb_qp             6      record ``qp``
+in_mb_cbp            6      coded block pattern, luma set to 15 for I_16x16 when
+                            any luma bit is set
+in_mb_chroma_mode    2      intra chroma mode
+in_mb_i16_mode       2      I_16x16 prediction mode
+in_mb_mpm            16     MPM flags of blocks 0 to 15
+in_mb_rem            48     rem modes, 3 bits each
+in_mb_mv             112    beat 3, bits 111:0
+in_mb_mvd            120    beat 4, bits 119:0
+in_mb_slice_first    1      the MB starts a slice (it has an entry)
+in_mb_pic_first      1      the MB is the picture's first
+in_mb_pic_last       1      the MB is the picture's last
+in_mb_eos            1      ``end_of_slice_flag`` of the MB
+in_mb_entry          5      entry of its slice, {stream, queue slot}
+in_mb_hdr_bits       11     header bits of its slice
+in_mb_slice_type     1      0 I, 1 P
+in_mb_slice_qp       6      SliceQPY
+in_mb_init_idc       2      ``cabac_init_idc``
+in_mb_width          9      picture width in MBs
+in_mb_height         8      picture height in MBs
+in_mb_first_x/_y     8, 8   first MB of its slice
+in_mb_sig            432    significance mask of block b in bits 16b+15:16b,
+                            bit k for zigzag position k
+in_mb_lastpos        108    last nonzero position of block b in bits 4b+3:4b
+in_mb_cbf            27     ``coded_block_flag`` of block b as coded: nonzero
+                            and covered by the coded block pattern and the MB
+                            type
+==================== ====== ====================================================
+
+Blocks are numbered as in ``tq_cabac_defs.vh``: 0 luma DC, 1 to 16 luma
+``luma4x4BlkIdx`` 0 to 15, 17 Cb DC, 18 Cr DC, 19 to 22 Cb AC, 23 to 26 Cr
+AC. For AC blocks bit 0 of the mask is zero.
+
+A cut slot that starts a slice still carries ``in_mb_slice_first`` and its
+entry, so that the entry is released. When a picture is cut and none of its
+MBs is in the buffer, ``tq_cabac_in`` takes a free slot for a cut slot that
+carries only stream and tag, so that every cut reaches the sequencer.
+
+The record buffer is one ``tq_ram_sp`` of 256 x 128, word ``64 x slot +
+beat``. The sequencer reads it through ``se_rd_valid``, ``se_rd_slot`` and
+``se_rd_beat``, and the word is on ``in_rd_data`` in the next cycle. A read
+takes the RAM in the cycle it is asked for, and ingest waits that cycle.
+
+3 Binding, closing and aborts
+=============================
+
+``tq_cabac_in`` asks for a slice entry by holding ``in_bind_valid`` with the
+stream, tag, position and ``in_bind_first`` (first slice of a picture) until
+``regs_bind_done``. The answer is one of ``TQC_BIND_*`` on
+``regs_bind_result``, with the entry and its parameters (``regs_bind_entry``,
+``regs_bind_hdr_bits``, ``regs_bind_slice_type``, ``regs_bind_qp``,
+``regs_bind_init_idc``, ``regs_bind_width``, ``regs_bind_height``,
+``regs_bind_last``) valid with ``regs_bind_done``. An answer of OK moves the
+entry from queued to taken. While the queue is empty the register file holds
+the request, shows ``WAIT`` and answers when a push arrives or with ABORTED
+when an APB abort names the picture.
+
+``in_close_valid`` with stream and tag closes a picture (interface Section
+5.3). The register file discards that tag's entries at the head of the queue
+and records the closed tag. ``regs_abort_valid`` with stream and tag carries
+an APB abort to ``tq_cabac_in``, one cycle after the write completes, in the
+same cycle as the register file's own discard. ``in_err`` carries one-cycle
+pulses for the flags that the record input raises (``PIC_DROPPED``,
+``PIC_CUT``, ``FRAMING``, ``ORDER``, ``RECORD``, ``LAST_MISMATCH``), bit
+positions as in ``ERR``. ``in_open_valid``, ``in_open_stream`` and
+``in_open_tag`` give the open picture for ``STATUS``, and ``in_busy`` that a
+picture is in the buffer or being coded.
+
+A taken entry is released by the packer with ``nal_rel_valid`` and
+``nal_rel_entry``, once it has read the header bits or has met the entry in a
+cut.
+
+4 Sequencer and neighbors
+=========================
+
+The sequencer raises ``se_mb_start`` for one cycle when it starts coding the
+head slot (never for a cut slot). ``tq_cabac_nbr`` reads the head-slot
+outputs in that cycle and raises ``nbr_ctx_valid`` for one cycle at most four
+cycles later. The outputs of Table 3 are valid from then until the next
+``se_mb_start``. The neighbor unit then updates its left context and writes
+the MB's top entry. It reads the top entry of an MB into a per-slot register
+when ``in_top_rd_valid`` names the slot and column, which ``tq_cabac_in``
+raises when it parses beat 0 of a record.
+
+Table 3. Neighbor outputs.
+
+================== ====== ======================================================
+Signal             Width  Meaning
+================== ====== ======================================================
+nbr_skip           1      the MB is coded as P_Skip
+nbr_skip_ctx       2      ctxIdxInc of ``mb_skip_flag``
+nbr_mbtype_ctx     2      ctxIdxInc of bin 0 of ``mb_type`` in an I slice
+nbr_chroma_ctx     2      ctxIdxInc of bin 0 of ``intra_chroma_pred_mode``
+nbr_cbp_a          2      condTermFlagA of luma ``coded_block_pattern`` bins of
+                          8x8 blocks 0 and 2
+nbr_cbp_b          2      condTermFlagB of the bins of 8x8 blocks 0 and 1
+nbr_cbpc_a         2      condTermFlagA of chroma bins 0 and 1
+nbr_cbpc_b         2      condTermFlagB of chroma bins 0 and 1
+nbr_cbf_a          11     condTermFlagA of ``coded_block_flag`` of the left-edge
+                          blocks (``TQC_NCBF_*``), unavailable and intra rules
+                          applied for the current MB
+nbr_cbf_b          11     the same for the top-edge blocks
+nbr_mvd_a          24     absMvdComp of the left neighbor's right column, rows
+                          0 to 7 and 8 to 15, x and y, 6 bits saturated
+nbr_mvd_b          24     absMvdComp of the top neighbor's bottom row, columns
+                          0 to 7 and 8 to 15
+nbr_qpd_prev       1      the previous MB of the slice exists, is not P_Skip,
+                          and is I_16x16 or has a nonzero coded block pattern
+================== ====== ======================================================
+
+The sequencer keeps the previous MB's ``mb_qp_delta`` and the QP carried, so
+bin 0 of ``mb_qp_delta`` has ctxIdxInc 1 when ``nbr_qpd_prev`` is set and the
+previous delta was nonzero.
+
+5 Tokens
+========
+
+The sequencer sends tokens to the arithmetic coder, and the arithmetic coder
+sends tokens to the packer, each on a valid and ready handshake
+(``se_tok_valid`` and ``ae_se_ready``, ``ae_tok_valid`` and ``nal_ae_ready``)
+with a kind and a payload of ``TQC_TOK_W`` bits whose fields are in
+``tq_cabac_defs.vh``.
+
+Table 4. Tokens.
+
+======== ============== ======================================================
+Kind     Path           Payload and meaning
+======== ============== ======================================================
+BIN      se to ae       bin, mode (regular, bypass, terminate), ctxIdx of the
+                        standard, and a mark on the terminate bin 1 that ends a
+                        picture
+SLICE    se to ae to    stream, tag, entry, header bits, slice type,
+         nal            ``cabac_init_idc``, SliceQPY, width, height, first
+                        slice of the picture; sent before the slice's first bin
+CUT      se to ae to    stream, tag, close (end the picture with discard),
+         nal            release (free the entry), entry
+DATA     ae to nal      one to four bytes, first in bits 10:3
+END      ae to nal      the slice's data is complete (flush done, stop bit and
+                        alignment included); bins of the slice, and whether the
+                        slice ends the picture
+======== ============== ======================================================
+
+The sequencer sends a CUT for every cut slot that is the first of its picture
+to reach it (close set) or that starts a slice (release set), and no bin of a
+cut slot. The arithmetic coder drops its state on CUT and passes it on.
+
+The arithmetic coder initializes its context states on SLICE, at least eight
+a cycle, and forwards SLICE at once so that the packer sends the start code
+and header meanwhile. It sends one byte a cycle in DATA tokens, and up to
+four when a resolved carry releases a run.
+
+6 Header reads
+==============
+
+The packer reads an entry's header bits from the queue RAM with
+``nal_hdr_rd_valid`` and ``nal_hdr_rd_addr`` (``8 x entry + line``). The
+128-bit line is on ``regs_hdr_rdata`` in the next cycle, bit 127 of line 0
+being header bit 0. The read always goes first on the RAM.
+
+``nal_pic_valid`` pulses when the last beat of a picture transfers, with
+``nal_pic_stream``, ``nal_pic_tag``, ``nal_pic_discard``, ``nal_pic_bins``,
+``nal_pic_bytes`` and ``nal_pic_zero_words`` for ``LAST_PIC`` and its
+neighbors. ``nal_busy`` is high while a NAL unit is open or a token waits in
+the packer.
