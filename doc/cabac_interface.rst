@@ -169,8 +169,20 @@ record of a picture aborted through APB          dropped, no flag
 (Section 7.2)
 ``mb_type`` 6 or 7, an inter MB in an I slice,   the picture is cut, ``RECORD``,
 ``pic_type`` unlike the slice type, ``qp`` above the record is dropped
-51, or a position outside the picture
+51, or a chroma ``cbp`` of 3
 ================================================ ==============================
+
+The coder takes a record once its beat 55 has arrived with TLAST, so a record
+with a framing error is never checked or bound. The rows of Table 4 are
+applied in this order. A record of a picture aborted through APB is dropped
+first. A record of another picture then cuts the open picture and is taken as
+a picture start, which is checked against the closed tag and then for (0,0)
+with ``slice_start``. A record of the open picture is checked against the
+expected next MB. A record that starts a picture or a slice is then bound
+(Table 5), and the field checks of the last row come after binding, so a
+first record that fails them starts its picture and cuts it at once. A
+position outside the picture is never the expected next MB, so it is cut with
+``ORDER``.
 
 4.3 Field rules
 ---------------
@@ -309,7 +321,8 @@ An abort marker names a stream and picture tag (record header bits 4:2 and
 8:5). If that picture is open, it is cut (Section 6.2) and closed (Section
 5.3). If the stream has not started it, the marker closes it, which discards
 its entries. A marker for a picture whose last record has already entered
-changes nothing, and the picture completes. A marker never sets a flag.
+changes nothing, and the picture completes. A marker sets no flag of its own,
+but its cut and close set ``PIC_CUT`` and ``ENTRY_DISCARD`` as usual.
 
 7.2 APB abort
 -------------
