@@ -3,35 +3,35 @@
 // =============================================================================
 
 module tq_cabac_nal (
-    input  wire                 clk,
-    input  wire                 rst_n,
+    input  wire         clk,
+    input  wire         rst_n,
     // tokens of the arithmetic coder
-    input  wire                 ae_tok_valid,
-    output wire                 nal_ae_ready,
-    input  wire [          1:0] ae_tok_kind,
-    input  wire [         49:0] ae_tok_data,
+    input  wire         ae_tok_valid,
+    output wire         nal_ae_ready,
+    input  wire [  1:0] ae_tok_kind,
+    input  wire [ 49:0] ae_tok_data,
     // queue RAM and entries
-    output wire                 nal_hdr_rd_valid,
-    output wire [          7:0] nal_hdr_rd_addr,
-    input  wire [        127:0] regs_hdr_rdata,
-    output wire                 nal_rel_valid,
-    output wire [          4:0] nal_rel_entry,
+    output wire         nal_hdr_rd_valid,
+    output wire [  7:0] nal_hdr_rd_addr,
+    input  wire [127:0] regs_hdr_rdata,
+    output wire         nal_rel_valid,
+    output wire [  4:0] nal_rel_entry,
     // picture report
-    output wire                 nal_pic_valid,
-    output wire [          2:0] nal_pic_stream,
-    output wire [          3:0] nal_pic_tag,
-    output wire                 nal_pic_discard,
-    output wire [         31:0] nal_pic_bins,
-    output wire [         31:0] nal_pic_bytes,
-    output wire [         15:0] nal_pic_zero_words,
-    output wire                 nal_busy,
+    output wire         nal_pic_valid,
+    output wire [  2:0] nal_pic_stream,
+    output wire [  3:0] nal_pic_tag,
+    output wire         nal_pic_discard,
+    output wire [ 31:0] nal_pic_bins,
+    output wire [ 31:0] nal_pic_bytes,
+    output wire [ 15:0] nal_pic_zero_words,
+    output wire         nal_busy,
     // byte stream
-    output wire                 m_nal_tvalid,
-    input  wire                 m_nal_tready,
-    output wire [         31:0] m_nal_tdata,
-    output wire [          3:0] m_nal_tkeep,
-    output wire                 m_nal_tlast,
-    output wire [          8:0] m_nal_tuser
+    output wire         m_nal_tvalid,
+    input  wire         m_nal_tready,
+    output wire [ 31:0] m_nal_tdata,
+    output wire [  3:0] m_nal_tkeep,
+    output wire         m_nal_tlast,
+    output wire [  8:0] m_nal_tuser
 );
 
   `include "tq_cabac_defs.vh"
@@ -41,7 +41,7 @@ module tq_cabac_nal (
   // ---------------------------------------------------------------------------
   localparam integer TOK_ENTRY_W = TQC_TOK_KIND_W + TQC_TOK_W;
 
-  reg  [TOK_ENTRY_W-1:0] fifo_q      [0:1];
+  reg  [TOK_ENTRY_W-1:0] fifo_q                                                   [0:1];
   reg                    fifo_wr_q;
   reg                    fifo_rd_q;
   reg  [            1:0] fifo_count_q;
@@ -77,27 +77,27 @@ module tq_cabac_nal (
 
   assign nal_ae_ready = ready_q;
 
-  wire                 tok_valid = (fifo_count_q != 2'd0);
-  wire [          1:0] tok_kind = fifo_q[fifo_rd_q][TOK_ENTRY_W-1-:2];
-  wire [TQC_TOK_W-1:0] tok = fifo_q[fifo_rd_q][TQC_TOK_W-1:0];
+  wire                  tok_valid = (fifo_count_q != 2'd0);
+  wire [           1:0] tok_kind = fifo_q[fifo_rd_q][TOK_ENTRY_W-1-:2];
+  wire [ TQC_TOK_W-1:0] tok = fifo_q[fifo_rd_q][TQC_TOK_W-1:0];
 
   // token fields
-  wire [          2:0] data_count = tok[TQC_DATA_COUNT_LSB+:3];
-  wire [         31:0] data_bytes = tok[TQC_DATA_BYTES_LSB+:32];
-  wire [          2:0] sl_stream = tok[TQC_SL_STREAM_LSB+:3];
-  wire [          3:0] sl_tag = tok[TQC_SL_TAG_LSB+:4];
-  wire [          4:0] sl_entry = tok[TQC_SL_ENTRY_LSB+:5];
-  wire [         10:0] sl_bits = tok[TQC_SL_HBITS_LSB+:11];
-  wire [          8:0] sl_width = tok[TQC_SL_WIDTH_LSB+:9];
-  wire [          7:0] sl_height = tok[TQC_SL_HEIGHT_LSB+:8];
-  wire                 sl_pic_first = tok[TQC_SL_PFIRST_BIT];
-  wire [          2:0] cut_stream = tok[TQC_CUT_STREAM_LSB+:3];
-  wire [          3:0] cut_tag = tok[TQC_CUT_TAG_LSB+:4];
-  wire                 cut_close = tok[TQC_CUT_CLOSE_BIT];
-  wire                 cut_release = tok[TQC_CUT_REL_BIT];
-  wire [          4:0] cut_entry = tok[TQC_CUT_ENTRY_LSB+:5];
-  wire                 end_pic = tok[TQC_END_PEND_BIT];
-  wire [ TQC_BINS_W-1:0] end_bins = tok[TQC_END_BINS_LSB+:TQC_BINS_W];
+  wire [           2:0] data_count = tok[TQC_DATA_COUNT_LSB+:3];
+  wire [          31:0] data_bytes = tok[TQC_DATA_BYTES_LSB+:32];
+  wire [           2:0] sl_stream = tok[TQC_SL_STREAM_LSB+:3];
+  wire [           3:0] sl_tag = tok[TQC_SL_TAG_LSB+:4];
+  wire [           4:0] sl_entry = tok[TQC_SL_ENTRY_LSB+:5];
+  wire [          10:0] sl_bits = tok[TQC_SL_HBITS_LSB+:11];
+  wire [           8:0] sl_width = tok[TQC_SL_WIDTH_LSB+:9];
+  wire [           7:0] sl_height = tok[TQC_SL_HEIGHT_LSB+:8];
+  wire                  sl_pic_first = tok[TQC_SL_PFIRST_BIT];
+  wire [           2:0] cut_stream = tok[TQC_CUT_STREAM_LSB+:3];
+  wire [           3:0] cut_tag = tok[TQC_CUT_TAG_LSB+:4];
+  wire                  cut_close = tok[TQC_CUT_CLOSE_BIT];
+  wire                  cut_release = tok[TQC_CUT_REL_BIT];
+  wire [           4:0] cut_entry = tok[TQC_CUT_ENTRY_LSB+:5];
+  wire                  end_pic = tok[TQC_END_PEND_BIT];
+  wire [TQC_BINS_W-1:0] end_bins = tok[TQC_END_BINS_LSB+:TQC_BINS_W];
 
   // ---------------------------------------------------------------------------
   // Group generator
@@ -114,64 +114,64 @@ module tq_cabac_nal (
   localparam integer REMAIN_W = 40;
   localparam [REMAIN_W-1:0] ZERO_WORD_COST = 96;  // 3 bytes x 32
 
-  reg  [         2:0] gen_state_q;
-  reg                 nal_open_q;
-  reg                 pic_open_q;
-  reg  [         2:0] stream_q;
-  reg  [         3:0] tag_q;
+  reg  [           2:0] gen_state_q;
+  reg                   nal_open_q;
+  reg                   pic_open_q;
+  reg  [           2:0] stream_q;
+  reg  [           3:0] tag_q;
 
   // header walk
-  reg  [         4:0] hdr_entry_q;
-  reg  [         4:0] hdr_word_q;
-  reg  [         4:0] hdr_last_word_q;
-  reg  [         2:0] hdr_last_count_q;
-  reg  [        31:0] hdr_mask_q;
-  reg  [         3:0] hdr_line_q;
-  reg  [        95:0] line_q;
-  reg                 rd_valid_q;
-  reg  [         7:0] rd_addr_q;
-  reg                 rel_valid_q;
-  reg  [         4:0] rel_entry_q;
+  reg  [           4:0] hdr_entry_q;
+  reg  [           4:0] hdr_word_q;
+  reg  [           4:0] hdr_last_word_q;
+  reg  [           2:0] hdr_last_count_q;
+  reg  [          31:0] hdr_mask_q;
+  reg  [           3:0] hdr_line_q;
+  reg  [          95:0] line_q;
+  reg                   rd_valid_q;
+  reg  [           7:0] rd_addr_q;
+  reg                   rel_valid_q;
+  reg  [           4:0] rel_entry_q;
 
   // picture counts
   reg  [TQC_BINS_W-1:0] bins_q;
-  reg  [        15:0] zero_words_q;
-  reg  [TQC_MBS_W-1:0] mbs_q;
-  reg  [        24:0] mbs288_q;
-  reg  [        33:0] three_bins_q;
-  reg  [        37:0] rhs_q;
-  reg  [REMAIN_W-1:0] remain_q;
+  reg  [          15:0] zero_words_q;
+  reg  [ TQC_MBS_W-1:0] mbs_q;
+  reg  [          24:0] mbs288_q;
+  reg  [          33:0] three_bins_q;
+  reg  [          37:0] rhs_q;
+  reg  [  REMAIN_W-1:0] remain_q;
 
   // group register
-  reg                 g_valid_q;
-  reg  [         2:0] g_count_q;
-  reg  [        31:0] g_bytes_q;
-  reg                 g_escape_q;
-  reg                 g_first_q;
-  reg                 g_last_q;
-  reg                 g_eop_q;
-  reg                 g_discard_q;
-  reg  [         2:0] g_stream_q;
-  reg  [         3:0] g_tag_q;
+  reg                   g_valid_q;
+  reg  [           2:0] g_count_q;
+  reg  [          31:0] g_bytes_q;
+  reg                   g_escape_q;
+  reg                   g_first_q;
+  reg                   g_last_q;
+  reg                   g_eop_q;
+  reg                   g_discard_q;
+  reg  [           2:0] g_stream_q;
+  reg  [           3:0] g_tag_q;
 
-  wire                advance;
-  wire                eop_load;
-  wire                eop_discard;
-  wire                out_idle;
-  wire [        31:0] pic_bytes;
+  wire                  advance;
+  wire                  eop_load;
+  wire                  eop_discard;
+  wire                  out_idle;
+  wire [          31:0] pic_bytes;
 
   // header bytes of the first entry line come straight from the RAM
   // A 32-word header wraps its last word index to 31, so the top byte count
   // bit is not needed.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [         7:0] hdr_bytes = sl_bits[10:3] + {7'd0, |sl_bits[2:0]};
+  wire [           7:0] hdr_bytes = sl_bits[10:3] + {7'd0, |sl_bits[2:0]};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [         4:0] hdr_last_word = hdr_bytes[6:2] + {4'd0, |hdr_bytes[1:0]} - 5'd1;
-  wire [         2:0] hdr_last_count = hdr_bytes[1:0] == 2'd0 ? 3'd4 : {1'b0, hdr_bytes[1:0]};
-  wire [         5:0] hdr_last_bits = sl_bits[5:0] - {hdr_last_word[0], 5'd0};
-  wire [        31:0] hdr_mask = hdr_last_bits[5] ? 32'd0 : (32'hFFFF_FFFF >> hdr_last_bits[4:0]);
+  wire [           4:0] hdr_last_word = hdr_bytes[6:2] + {4'd0, |hdr_bytes[1:0]} - 5'd1;
+  wire [           2:0] hdr_last_count = hdr_bytes[1:0] == 2'd0 ? 3'd4 : {1'b0, hdr_bytes[1:0]};
+  wire [           5:0] hdr_last_bits = sl_bits[5:0] - {hdr_last_word[0], 5'd0};
+  wire [          31:0] hdr_mask = hdr_last_bits[5] ? 32'd0 : (32'hFFFF_FFFF >> hdr_last_bits[4:0]);
 
-  reg  [        31:0] hdr_word;
+  reg  [          31:0] hdr_word;
 
   always @(*) begin
     case (hdr_word_q[1:0])
@@ -482,18 +482,17 @@ module tq_cabac_nal (
   // ---------------------------------------------------------------------------
   // The counts are taken when the last beat is loaded and reported once it
   // has transferred. The generator waits in G_DRAIN until then.
-  reg        rep_pending_q;
-  reg        pic_valid_q;
-  reg [ 2:0] pic_stream_q;
-  reg [ 3:0] pic_tag_q;
-  reg        pic_discard_q;
+  reg rep_pending_q;
+  reg pic_valid_q;
+  reg [2:0] pic_stream_q;
+  reg [3:0] pic_tag_q;
+  reg pic_discard_q;
   reg [31:0] pic_bins_q;
   reg [31:0] pic_bytes_q;
   reg [15:0] pic_zero_words_q;
-  reg        busy_q;
+  reg busy_q;
 
-  wire       eop_transfer = m_nal_tvalid && m_nal_tready && m_nal_tlast &&
-      m_nal_tuser[TQC_USER_EOP_BIT];
+  wire eop_transfer = m_nal_tvalid && m_nal_tready && m_nal_tlast && m_nal_tuser[TQC_USER_EOP_BIT];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

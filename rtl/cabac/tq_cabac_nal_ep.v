@@ -35,13 +35,13 @@ module tq_cabac_nal_ep (
   // Insertion points
   // ---------------------------------------------------------------------------
   // zero_run counts the zero bytes that end the output so far, held at two.
-  reg  [ 1:0] zero_run_q;
-  reg  [ 1:0] run;
-  reg  [ 7:0] byte_i;
-  reg  [55:0] out_bytes;
-  reg  [ 2:0] out_count;
-  reg         final_epb;
-  integer     i;
+  reg     [ 1:0] zero_run_q;
+  reg     [ 1:0] run;
+  reg     [ 7:0] byte_i;
+  reg     [55:0] out_bytes;
+  reg     [ 2:0] out_count;
+  reg            final_epb;
+  integer        i;
 
   always @(*) begin
     run       = zero_run_q;

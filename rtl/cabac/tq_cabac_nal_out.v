@@ -60,10 +60,10 @@ module tq_cabac_nal_out (
 
   assign advance = (fill_q <= ADVANCE_FILL) && !end_q;
 
-  reg [8*BUF_BYTES-1:0] buf_d;
-  reg [            4:0] base;
-  reg [            4:0] offset;
-  integer               p;
+  reg     [8*BUF_BYTES-1:0] buf_d;
+  reg     [            4:0] base;
+  reg     [            4:0] offset;
+  integer                   p;
 
   always @(*) begin
     buf_d  = buf_q;

@@ -148,18 +148,18 @@ module tq_cabac_regs (
   // ---------------------------------------------------------------------------
   // Staging registers
   // ---------------------------------------------------------------------------
-  reg  [  10:0] stage_bits_q;
-  reg           stage_type_q;
-  reg  [   5:0] stage_qp_q;
-  reg  [   1:0] stage_idc_q;
-  reg  [   3:0] stage_tag_q;
-  reg           stage_last_q;
-  reg  [   7:0] stage_x_q;
-  reg  [   7:0] stage_y_q;
-  reg  [   8:0] stage_width_q;
-  reg  [   7:0] stage_height_q;
-  reg  [  31:0] hdr_q          [0:TQC_HDR_WORDS-1];
-  reg  [1023:0] stage_hdr;
+  reg [10:0] stage_bits_q;
+  reg stage_type_q;
+  reg [5:0] stage_qp_q;
+  reg [1:0] stage_idc_q;
+  reg [3:0] stage_tag_q;
+  reg stage_last_q;
+  reg [7:0] stage_x_q;
+  reg [7:0] stage_y_q;
+  reg [8:0] stage_width_q;
+  reg [7:0] stage_height_q;
+  reg [31:0] hdr_q[0:TQC_HDR_WORDS-1];
+  reg [1023:0] stage_hdr;
 
   integer w;
 
@@ -170,13 +170,7 @@ module tq_cabac_regs (
   end
 
   wire [31:0] slice_a = {
-    7'd0,
-    stage_last_q,
-    stage_tag_q,
-    stage_idc_q,
-    stage_qp_q,
-    stage_type_q,
-    stage_bits_q
+    7'd0, stage_last_q, stage_tag_q, stage_idc_q, stage_qp_q, stage_type_q, stage_bits_q
   };
   wire [31:0] slice_b = {16'd0, stage_y_q, stage_x_q};
   wire [31:0] slice_c = {8'd0, stage_height_q, 7'd0, stage_width_q};
@@ -192,20 +186,20 @@ module tq_cabac_regs (
   // ---------------------------------------------------------------------------
   // Flags, status and counters
   // ---------------------------------------------------------------------------
-  reg  [TQC_ERR_W-1:0] err_q;
-  reg  [TQC_ERR_W-1:0] irq_en_q;
-  reg                  irq_q;
-  reg  [         31:0] last_pic_q;
-  reg  [         31:0] last_bins_q;
-  reg  [         31:0] last_bytes_q;
-  reg  [         31:0] pic_count_q;
-  reg  [         31:0] status_q;
+  reg [TQC_ERR_W-1:0] err_q;
+  reg [TQC_ERR_W-1:0] irq_en_q;
+  reg irq_q;
+  reg [31:0] last_pic_q;
+  reg [31:0] last_bins_q;
+  reg [31:0] last_bytes_q;
+  reg [31:0] pic_count_q;
+  reg [31:0] status_q;
 
-  wire                 wait_valid;
-  wire [          2:0] wait_stream;
-  wire [          3:0] wait_tag;
-  wire [         31:0] queue_level;
-  wire [          7:0] queue_full;
+  wire wait_valid;
+  wire [2:0] wait_stream;
+  wire [3:0] wait_tag;
+  wire [31:0] queue_level;
+  wire [7:0] queue_full;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

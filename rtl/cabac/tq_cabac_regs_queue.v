@@ -75,34 +75,34 @@ module tq_cabac_regs_queue (
   localparam integer ENTRIES = TQC_STREAMS * TQC_QDEPTH;
   localparam integer ORDER_W = 2 * TQC_QDEPTH;
 
-  integer s;
-  integer k;
-  integer e;
+  integer                   s;
+  integer                   k;
+  integer                   e;
 
-  reg     [          1:0] state_q      [0:ENTRIES-1];
-  reg     [  ORDER_W-1:0] order_q      [0:TQC_STREAMS-1];
-  reg     [          2:0] count_q      [0:TQC_STREAMS-1];
+  reg     [            1:0] state_q        [    0:ENTRIES-1];
+  reg     [    ORDER_W-1:0] order_q        [0:TQC_STREAMS-1];
+  reg     [            2:0] count_q        [0:TQC_STREAMS-1];
   reg     [TQC_STREAMS-1:0] closed_valid_q;
-  reg     [    TQC_TAG_W-1:0] closed_tag_q [0:TQC_STREAMS-1];
+  reg     [  TQC_TAG_W-1:0] closed_tag_q   [0:TQC_STREAMS-1];
 
   // slice parameters beside the RAM
-  reg     [         10:0] ent_bits_q   [0:ENTRIES-1];
-  reg                     ent_type_q   [0:ENTRIES-1];
-  reg     [          5:0] ent_qp_q     [0:ENTRIES-1];
-  reg     [          1:0] ent_idc_q    [0:ENTRIES-1];
-  reg     [          3:0] ent_tag_q    [0:ENTRIES-1];
-  reg                     ent_last_q   [0:ENTRIES-1];
-  reg     [          7:0] ent_x_q      [0:ENTRIES-1];
-  reg     [          7:0] ent_y_q      [0:ENTRIES-1];
-  reg     [          8:0] ent_width_q  [0:ENTRIES-1];
-  reg     [          7:0] ent_height_q [0:ENTRIES-1];
+  reg     [           10:0] ent_bits_q     [    0:ENTRIES-1];
+  reg                       ent_type_q     [    0:ENTRIES-1];
+  reg     [            5:0] ent_qp_q       [    0:ENTRIES-1];
+  reg     [            1:0] ent_idc_q      [    0:ENTRIES-1];
+  reg     [            3:0] ent_tag_q      [    0:ENTRIES-1];
+  reg                       ent_last_q     [    0:ENTRIES-1];
+  reg     [            7:0] ent_x_q        [    0:ENTRIES-1];
+  reg     [            7:0] ent_y_q        [    0:ENTRIES-1];
+  reg     [            8:0] ent_width_q    [    0:ENTRIES-1];
+  reg     [            7:0] ent_height_q   [    0:ENTRIES-1];
 
   // ---------------------------------------------------------------------------
   // Occupancy
   // ---------------------------------------------------------------------------
   reg     [TQC_STREAMS-1:0] full;
-  reg     [          1:0] free_slot    [0:TQC_STREAMS-1];
-  reg     [          2:0] held;
+  reg     [            1:0] free_slot      [0:TQC_STREAMS-1];
+  reg     [            2:0] held;
 
   always @(*) begin
     for (s = 0; s < TQC_STREAMS; s = s + 1) begin
@@ -215,7 +215,7 @@ module tq_cabac_regs_queue (
   // A close of the record input and an APB abort can meet on one stream, so an
   // entry is discarded when it carries either tag.
   reg [TQC_STREAMS-1:0] disc_on;
-  reg [            2:0] disc_pop[0:TQC_STREAMS-1];
+  reg [            2:0] disc_pop   [0:TQC_STREAMS-1];
   reg [            3:0] disc_match;
   reg [            1:0] slot_k;
 
@@ -259,26 +259,26 @@ module tq_cabac_regs_queue (
   // ---------------------------------------------------------------------------
   // Binding
   // ---------------------------------------------------------------------------
-  reg         bind_done_q;
-  reg  [ 1:0] bind_result_q;
-  reg  [ 4:0] bind_entry_q;
-  reg  [10:0] bind_bits_q;
-  reg         bind_type_q;
-  reg  [ 5:0] bind_qp_q;
-  reg  [ 1:0] bind_idc_q;
-  reg  [ 8:0] bind_width_q;
-  reg  [ 7:0] bind_height_q;
-  reg         bind_last_q;
-  reg         wait_q;
-  reg  [ 2:0] wait_stream_q;
-  reg  [ 3:0] wait_tag_q;
+  reg bind_done_q;
+  reg [1:0] bind_result_q;
+  reg [4:0] bind_entry_q;
+  reg [10:0] bind_bits_q;
+  reg bind_type_q;
+  reg [5:0] bind_qp_q;
+  reg [1:0] bind_idc_q;
+  reg [8:0] bind_width_q;
+  reg [7:0] bind_height_q;
+  reg bind_last_q;
+  reg wait_q;
+  reg [2:0] wait_stream_q;
+  reg [3:0] wait_tag_q;
 
-  wire        bind_req = in_bind_valid && !bind_done_q;
-  wire [ 1:0] head_slot = order_q[in_bind_stream][1:0];
-  wire [ 4:0] head_entry = {in_bind_stream, head_slot};
-  wire        head_valid = (count_q[in_bind_stream] != 3'd0);
-  wire        head_tag_ok = (ent_tag_q[head_entry] == in_bind_tag);
-  wire        head_mb_ok = (ent_x_q[head_entry] == in_bind_x) && (ent_y_q[head_entry] == in_bind_y);
+  wire bind_req = in_bind_valid && !bind_done_q;
+  wire [1:0] head_slot = order_q[in_bind_stream][1:0];
+  wire [4:0] head_entry = {in_bind_stream, head_slot};
+  wire head_valid = (count_q[in_bind_stream] != 3'd0);
+  wire head_tag_ok = (ent_tag_q[head_entry] == in_bind_tag);
+  wire head_mb_ok = (ent_x_q[head_entry] == in_bind_x) && (ent_y_q[head_entry] == in_bind_y);
 
   // An abort about to be taken, or taken now, answers the request of its own
   // picture before the queue is looked at.
@@ -290,7 +290,7 @@ module tq_cabac_regs_queue (
       head_mb_ok;
   wire bind_wait = bind_req && !bind_aborted && !bind_stall && !head_valid;
 
-  reg  [1:0] bind_result;
+  reg [1:0] bind_result;
 
   always @(*) begin
     if (bind_aborted) begin
@@ -383,7 +383,7 @@ module tq_cabac_regs_queue (
   // ---------------------------------------------------------------------------
   // Queue update
   // ---------------------------------------------------------------------------
-  reg [        1:0] state_d[0:ENTRIES-1];
+  reg [        1:0] state_d[    0:ENTRIES-1];
   reg [ORDER_W-1:0] order_d[0:TQC_STREAMS-1];
   reg [        2:0] count_d[0:TQC_STREAMS-1];
   reg [        2:0] pops;
