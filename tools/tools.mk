@@ -12,5 +12,6 @@ SIM_RANDINIT ?= --two-state=random:@SEED@ --two-state-module tq_top
 
 # Synthesis structural check: no latch, loop, undriven or multiply driven net
 ELAB_CMD     ?= gatesyn lint --top tq_top --rules chip --no-latches -f rtl/tq_top.f
+CABAC_ELAB_CMD ?= gatesyn lint --top tq_cabac --rules chip --no-latches -f rtl/tq_cabac.f
 
 export SIM SIM_ARGS SIM_TOP_OPT SIM_SEED_OPT SIM_RANDINIT
