@@ -6,6 +6,7 @@ include tools/tools.mk
 
 BUILD     ?= build
 RTL_F     := rtl/tq_top.f
+CABAC_F   := rtl/tq_cabac.f
 TB_F      := dv/tb/tb.f
 VERILATOR ?= verilator
 SLANG     ?= slang
@@ -21,6 +22,8 @@ all: lint test elab
 lint:
 	$(VERILATOR) --lint-only -Wall rtl/lint/tq_lint.vlt -f $(RTL_F) --top-module tq_top
 	$(SLANG) -f $(RTL_F) --top tq_top -Wextra -Werror --quiet
+	$(VERILATOR) --lint-only -Wall rtl/lint/tq_cabac_lint.vlt -f $(CABAC_F) --top-module tq_cabac
+	$(SLANG) -f $(CABAC_F) --top tq_cabac -Wextra -Werror --quiet
 
 # -----------------------------------------------------------------------------
 # Simulation
@@ -61,6 +64,7 @@ ratio-model: clips
 # -----------------------------------------------------------------------------
 elab:
 	$(ELAB_CMD)
+	$(CABAC_ELAB_CMD)
 
 clean:
 	rm -rf $(BUILD)
