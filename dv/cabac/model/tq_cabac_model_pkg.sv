@@ -22,5 +22,9 @@ package tq_cabac_model_pkg;
   `include "tq_cabac_tables.svh"
   `include "tq_cabac_model_arith.svh"
   `include "tq_cabac_model_residual.svh"
+  `include "tq_cabac_model_types.svh"
+  `include "tq_cabac_model_mb.svh"
+  `include "tq_cabac_model_coder.svh"
+  `include "tq_cabac_h264_writer.svh"
 
 endpackage
