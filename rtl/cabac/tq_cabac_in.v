@@ -104,10 +104,10 @@ module tq_cabac_in (
   // ---------------------------------------------------------------------------
   // Input buffer
   // ---------------------------------------------------------------------------
-  wire           head_valid;
-  wire [127:0]   head_data;
-  wire           head_last;
-  reg            head_pop;
+  wire         head_valid;
+  wire [127:0] head_data;
+  wire         head_last;
+  reg          head_pop;
 
   tq_cabac_in_buf u_buf (
       .clk         (clk),
@@ -386,7 +386,7 @@ module tq_cabac_in (
     drop_clear       = 1'b0;
     closed_go        = 1'b0;
     abort_forget     = 1'b0;
-    pic_start_go = 1'b0;
+    pic_start_go     = 1'b0;
     bind_go          = 1'b0;
     bind_end         = 1'b0;
     alloc_go         = 1'b0;
@@ -467,10 +467,10 @@ module tq_cabac_in (
               state_d = ST_DROP;
             end else if (!hdr_start) begin
               err_d[TQC_ERR_PIC_DROPPED] = 1'b1;
-              close_go  = 1'b1;
+              close_go = 1'b1;
               closed_go = 1'b1;
-              drop_set  = 1'b1;
-              state_d   = ST_DROP;
+              drop_set = 1'b1;
+              state_d = ST_DROP;
             end else begin
               bind_go = 1'b1;
               state_d = ST_BIND;
@@ -507,9 +507,9 @@ module tq_cabac_in (
             TQC_BIND_NO_ENTRY, TQC_BIND_MISMATCH: begin
               if (in_bind_first) begin
                 err_d[TQC_ERR_PIC_DROPPED] = 1'b1;
-                close_go  = 1'b1;
+                close_go = 1'b1;
                 closed_go = 1'b1;
-                drop_set  = 1'b1;
+                drop_set = 1'b1;
               end else begin
                 err_d[TQC_ERR_ORDER] = 1'b1;
                 fsm_cut = open_valid_q;
@@ -549,10 +549,10 @@ module tq_cabac_in (
             complete_go = 1'b1;
             state_d     = ST_HEAD;
             if (rec_last_q) begin
-              pic_close_go = 1'b1;
-              close_go     = 1'b1;
-              close_stream = open_stream_q;
-              close_tag    = open_tag_q;
+              pic_close_go                 = 1'b1;
+              close_go                     = 1'b1;
+              close_stream                 = open_stream_q;
+              close_tag                    = open_tag_q;
               err_d[TQC_ERR_LAST_MISMATCH] = !sl_last_q;
             end
           end
@@ -700,7 +700,7 @@ module tq_cabac_in (
       // picture ends, completed or cut
       if (pic_close_go || cut_go) begin
         open_valid_q <= 1'b0;
-        slot_open_q  <= {TQC_SLOTS{1'b0}};
+        slot_open_q <= {TQC_SLOTS{1'b0}};
         prev_valid_q <= 1'b0;
         closed_valid_q[open_stream_q] <= 1'b1;
         closed_tag_q[open_stream_q] <= open_tag_q;
@@ -776,12 +776,12 @@ module tq_cabac_in (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_bind_valid    <= 1'b0;
-      in_bind_first    <= 1'b0;
-      in_close_valid   <= 1'b0;
-      in_err           <= {TQC_ERR_W{1'b0}};
-      in_top_rd_valid  <= 1'b0;
-      in_busy          <= 1'b0;
+      in_bind_valid   <= 1'b0;
+      in_bind_first   <= 1'b0;
+      in_close_valid  <= 1'b0;
+      in_err          <= {TQC_ERR_W{1'b0}};
+      in_top_rd_valid <= 1'b0;
+      in_busy         <= 1'b0;
     end else begin
       if (bind_go) begin
         in_bind_valid <= 1'b1;
@@ -789,8 +789,8 @@ module tq_cabac_in (
       end else if (regs_bind_done) begin
         in_bind_valid <= 1'b0;
       end
-      in_close_valid  <= close_any;
-      in_err          <= err_d | cut_err;
+      in_close_valid <= close_any;
+      in_err <= err_d | cut_err;
       in_top_rd_valid <= alloc_live && !alloc_cutonly;
       in_busy         <= open_valid_q || (slot_count != 3'd0) || cutonly_q ||
           (state_q == ST_BIND) || (state_q == ST_ALLOC);

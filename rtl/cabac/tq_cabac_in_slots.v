@@ -95,22 +95,22 @@ module tq_cabac_in_slots (
   // ---------------------------------------------------------------------------
   // Slot control
   // ---------------------------------------------------------------------------
-  reg  [           3:0] occupied_q;
-  reg  [           3:0] cut_q;
-  reg  [           3:0] complete_q;
-  reg  [           3:0] eos_known_q;
-  reg  [           3:0] eos_q;
-  reg  [TQC_SLOT_W-1:0] head_q;
-  reg  [TQC_SLOT_W-1:0] tail_q;
-  reg  [           2:0] count_q;
+  reg [3:0] occupied_q;
+  reg [3:0] cut_q;
+  reg [3:0] complete_q;
+  reg [3:0] eos_known_q;
+  reg [3:0] eos_q;
+  reg [TQC_SLOT_W-1:0] head_q;
+  reg [TQC_SLOT_W-1:0] tail_q;
+  reg [2:0] count_q;
 
-  wire                  release_go = se_mb_done && in_mb_valid;
-  wire [           3:0] release_mask = release_go ? (4'b0001 << head_q) : 4'b0000;
-  wire [           3:0] alloc_mask = alloc_valid ? (4'b0001 << tail_q) : 4'b0000;
-  wire [           3:0] complete_mask = complete_valid ? (4'b0001 << complete_slot) : 4'b0000;
-  wire [           3:0] eos_mask = eos_valid ? (4'b0001 << eos_slot) : 4'b0000;
+  wire release_go = se_mb_done && in_mb_valid;
+  wire [3:0] release_mask = release_go ? (4'b0001 << head_q) : 4'b0000;
+  wire [3:0] alloc_mask = alloc_valid ? (4'b0001 << tail_q) : 4'b0000;
+  wire [3:0] complete_mask = complete_valid ? (4'b0001 << complete_slot) : 4'b0000;
+  wire [3:0] eos_mask = eos_valid ? (4'b0001 << eos_slot) : 4'b0000;
   wire [TQC_SLOT_W-1:0] head_next = release_go ? head_q + 1'b1 : head_q;
-  wire [           3:0] occupied_after = occupied_q & ~release_mask;
+  wire [3:0] occupied_after = occupied_q & ~release_mask;
   wire                  ready_next = occupied_after[head_next] &&
       (cut_q[head_next] || (complete_q[head_next] && eos_known_q[head_next]));
 
@@ -125,15 +125,15 @@ module tq_cabac_in_slots (
       tail_q      <= {TQC_SLOT_W{1'b0}};
       count_q     <= 3'd0;
     end else begin
-      occupied_q  <= (occupied_q & ~release_mask) | alloc_mask;
+      occupied_q <= (occupied_q & ~release_mask) | alloc_mask;
       cut_q       <= (cut_q & ~release_mask & ~alloc_mask) | (cut_mask & occupied_after) |
           (alloc_cut ? alloc_mask : 4'b0000);
-      complete_q  <= (complete_q & ~alloc_mask) | complete_mask;
+      complete_q <= (complete_q & ~alloc_mask) | complete_mask;
       eos_known_q <= (eos_known_q & ~alloc_mask & ~eos_mask) | eos_mask |
           (alloc_pic_last ? alloc_mask : 4'b0000);
       eos_q       <= (eos_q & ~alloc_mask & ~eos_mask) | (eos_value ? eos_mask : 4'b0000) |
           (alloc_pic_last ? alloc_mask : 4'b0000);
-      head_q      <= head_next;
+      head_q <= head_next;
       if (alloc_valid) begin
         tail_q <= tail_q + 1'b1;
       end
@@ -149,27 +149,27 @@ module tq_cabac_in_slots (
   // ---------------------------------------------------------------------------
   // Header fields
   // ---------------------------------------------------------------------------
-  reg [2:0] stream_q     [0:TQC_SLOTS-1];
-  reg [3:0] tag_q        [0:TQC_SLOTS-1];
-  reg [7:0] x_q          [0:TQC_SLOTS-1];
-  reg [7:0] y_q          [0:TQC_SLOTS-1];
-  reg [2:0] type_q       [0:TQC_SLOTS-1];
-  reg [5:0] qp_q         [0:TQC_SLOTS-1];
-  reg [5:0] cbp_q        [0:TQC_SLOTS-1];
-  reg [1:0] chroma_mode_q[0:TQC_SLOTS-1];
-  reg [1:0] i16_mode_q   [0:TQC_SLOTS-1];
-  reg       slice_first_q[0:TQC_SLOTS-1];
-  reg       pic_first_q  [0:TQC_SLOTS-1];
-  reg       pic_last_q   [0:TQC_SLOTS-1];
-  reg [4:0] entry_q      [0:TQC_SLOTS-1];
-  reg [10:0] hdr_bits_q  [0:TQC_SLOTS-1];
-  reg       slice_type_q [0:TQC_SLOTS-1];
-  reg [5:0] slice_qp_q   [0:TQC_SLOTS-1];
-  reg [1:0] init_idc_q   [0:TQC_SLOTS-1];
-  reg [8:0] width_q      [0:TQC_SLOTS-1];
-  reg [7:0] height_q     [0:TQC_SLOTS-1];
-  reg [7:0] first_x_q    [0:TQC_SLOTS-1];
-  reg [7:0] first_y_q    [0:TQC_SLOTS-1];
+  reg [ 2:0] stream_q     [0:TQC_SLOTS-1];
+  reg [ 3:0] tag_q        [0:TQC_SLOTS-1];
+  reg [ 7:0] x_q          [0:TQC_SLOTS-1];
+  reg [ 7:0] y_q          [0:TQC_SLOTS-1];
+  reg [ 2:0] type_q       [0:TQC_SLOTS-1];
+  reg [ 5:0] qp_q         [0:TQC_SLOTS-1];
+  reg [ 5:0] cbp_q        [0:TQC_SLOTS-1];
+  reg [ 1:0] chroma_mode_q[0:TQC_SLOTS-1];
+  reg [ 1:0] i16_mode_q   [0:TQC_SLOTS-1];
+  reg        slice_first_q[0:TQC_SLOTS-1];
+  reg        pic_first_q  [0:TQC_SLOTS-1];
+  reg        pic_last_q   [0:TQC_SLOTS-1];
+  reg [ 4:0] entry_q      [0:TQC_SLOTS-1];
+  reg [10:0] hdr_bits_q   [0:TQC_SLOTS-1];
+  reg        slice_type_q [0:TQC_SLOTS-1];
+  reg [ 5:0] slice_qp_q   [0:TQC_SLOTS-1];
+  reg [ 1:0] init_idc_q   [0:TQC_SLOTS-1];
+  reg [ 8:0] width_q      [0:TQC_SLOTS-1];
+  reg [ 7:0] height_q     [0:TQC_SLOTS-1];
+  reg [ 7:0] first_x_q    [0:TQC_SLOTS-1];
+  reg [ 7:0] first_y_q    [0:TQC_SLOTS-1];
 
   always @(posedge clk) begin
     if (alloc_valid) begin
@@ -202,23 +202,21 @@ module tq_cabac_in_slots (
   // ---------------------------------------------------------------------------
   // Blocks of two beats: luma DC and luma at beats 5..38, chroma AC at 40..55.
   // The chroma DC of both components shares beat 39.
-  wire [2:0] beat_type = type_q[beat_slot];
-  wire [5:0] beat_cbp = cbp_q[beat_slot];
-  wire       beat_i16 = (beat_type == TQC_MB_I16X16);
-  wire       beat_body = beat_valid && (beat_index >= TQC_BEAT_LUMA_DC[5:0]);
-  wire       beat_chroma_dc = (beat_index == TQC_BEAT_CHROMA_DC[5:0]);
-  wire       beat_chroma_ac = (beat_index >= TQC_BEAT_CHROMA_AC[5:0]);
-  wire [5:0] luma_offset = beat_index - TQC_BEAT_LUMA_DC[5:0];
-  wire [3:0] chroma_offset = beat_index[3:0] - TQC_BEAT_CHROMA_AC[3:0];
+  wire [          2:0] beat_type = type_q[beat_slot];
+  wire [          5:0] beat_cbp = cbp_q[beat_slot];
+  wire                 beat_i16 = (beat_type == TQC_MB_I16X16);
+  wire                 beat_body = beat_valid && (beat_index >= TQC_BEAT_LUMA_DC[5:0]);
+  wire                 beat_chroma_dc = (beat_index == TQC_BEAT_CHROMA_DC[5:0]);
+  wire                 beat_chroma_ac = (beat_index >= TQC_BEAT_CHROMA_AC[5:0]);
+  wire [          5:0] luma_offset = beat_index - TQC_BEAT_LUMA_DC[5:0];
+  wire [          3:0] chroma_offset = beat_index[3:0] - TQC_BEAT_CHROMA_AC[3:0];
 
   reg  [TQC_BLK_W-1:0] blk;
   reg                  half;
   reg                  covered;
   reg                  skip_dc;
-  wire [           3:0] luma_cbp = beat_cbp[3:0];
-  wire [           1:0] luma_8x8 = {
-    (blk > 5'd8), ((blk > 5'd4) && (blk < 5'd9)) || (blk > 5'd12)
-  };
+  wire [          3:0] luma_cbp = beat_cbp[3:0];
+  wire [          1:0] luma_8x8 = {(blk > 5'd8), ((blk > 5'd4) && (blk < 5'd9)) || (blk > 5'd12)};
 
   always @(*) begin
     if (beat_chroma_ac) begin
@@ -245,7 +243,7 @@ module tq_cabac_in_slots (
   // Level significance
   // ---------------------------------------------------------------------------
   reg [7:0] level_nz;
-  integer   i;
+  integer i;
 
   always @(*) begin
     for (i = 0; i < 8; i = i + 1) begin
@@ -277,13 +275,13 @@ module tq_cabac_in_slots (
   // ---------------------------------------------------------------------------
   // Summaries and record fields per slot
   // ---------------------------------------------------------------------------
-  reg [SIG_W-1:0] sig_q    [0:TQC_SLOTS-1];
-  reg [LAST_W-1:0] last_q  [0:TQC_SLOTS-1];
-  reg [TQC_BLOCKS-1:0] cbf_q[0:TQC_SLOTS-1];
-  reg [MPM_W-1:0] mpm_q    [0:TQC_SLOTS-1];
-  reg [REM_W-1:0] rem_q    [0:TQC_SLOTS-1];
-  reg [MV_W-1:0] mv_q      [0:TQC_SLOTS-1];
-  reg [MVD_W-1:0] mvd_q    [0:TQC_SLOTS-1];
+  reg [     SIG_W-1:0] sig_q [0:TQC_SLOTS-1];
+  reg [    LAST_W-1:0] last_q[0:TQC_SLOTS-1];
+  reg [TQC_BLOCKS-1:0] cbf_q [0:TQC_SLOTS-1];
+  reg [     MPM_W-1:0] mpm_q [0:TQC_SLOTS-1];
+  reg [     REM_W-1:0] rem_q [0:TQC_SLOTS-1];
+  reg [      MV_W-1:0] mv_q  [0:TQC_SLOTS-1];
+  reg [     MVD_W-1:0] mvd_q [0:TQC_SLOTS-1];
 
   always @(posedge clk) begin
     if (beat_valid && (beat_index == TQC_BEAT_MODES[5:0])) begin
