@@ -47,126 +47,126 @@ module tq_cabac (
   // ---------------------------------------------------------------------------
   // Record input to sequencer and neighbors
   // ---------------------------------------------------------------------------
-  wire                       in_mb_valid;
-  wire [     TQC_SLOT_W-1:0] in_mb_slot;
-  wire                       in_mb_cut;
-  wire [   TQC_STREAM_W-1:0] in_mb_stream;
-  wire [      TQC_TAG_W-1:0] in_mb_tag;
-  wire [      TQC_MBX_W-1:0] in_mb_x;
-  wire [      TQC_MBY_W-1:0] in_mb_y;
-  wire [                2:0] in_mb_type;
-  wire [       TQC_QP_W-1:0] in_mb_qp;
-  wire [                5:0] in_mb_cbp;
-  wire [                1:0] in_mb_chroma_mode;
-  wire [                1:0] in_mb_i16_mode;
-  wire [               15:0] in_mb_mpm;
-  wire [               47:0] in_mb_rem;
-  wire [              111:0] in_mb_mv;
-  wire [              119:0] in_mb_mvd;
-  wire                       in_mb_slice_first;
-  wire                       in_mb_pic_first;
-  wire                       in_mb_pic_last;
-  wire                       in_mb_eos;
-  wire [    TQC_ENTRY_W-1:0] in_mb_entry;
-  wire [ TQC_HDR_BITS_W-1:0] in_mb_hdr_bits;
-  wire                       in_mb_slice_type;
-  wire [       TQC_QP_W-1:0] in_mb_slice_qp;
-  wire [                1:0] in_mb_init_idc;
-  wire [    TQC_WIDTH_W-1:0] in_mb_width;
-  wire [   TQC_HEIGHT_W-1:0] in_mb_height;
-  wire [      TQC_MBX_W-1:0] in_mb_first_x;
-  wire [      TQC_MBY_W-1:0] in_mb_first_y;
+  wire                      in_mb_valid;
+  wire [    TQC_SLOT_W-1:0] in_mb_slot;
+  wire                      in_mb_cut;
+  wire [  TQC_STREAM_W-1:0] in_mb_stream;
+  wire [     TQC_TAG_W-1:0] in_mb_tag;
+  wire [     TQC_MBX_W-1:0] in_mb_x;
+  wire [     TQC_MBY_W-1:0] in_mb_y;
+  wire [               2:0] in_mb_type;
+  wire [      TQC_QP_W-1:0] in_mb_qp;
+  wire [               5:0] in_mb_cbp;
+  wire [               1:0] in_mb_chroma_mode;
+  wire [               1:0] in_mb_i16_mode;
+  wire [              15:0] in_mb_mpm;
+  wire [              47:0] in_mb_rem;
+  wire [             111:0] in_mb_mv;
+  wire [             119:0] in_mb_mvd;
+  wire                      in_mb_slice_first;
+  wire                      in_mb_pic_first;
+  wire                      in_mb_pic_last;
+  wire                      in_mb_eos;
+  wire [   TQC_ENTRY_W-1:0] in_mb_entry;
+  wire [TQC_HDR_BITS_W-1:0] in_mb_hdr_bits;
+  wire                      in_mb_slice_type;
+  wire [      TQC_QP_W-1:0] in_mb_slice_qp;
+  wire [               1:0] in_mb_init_idc;
+  wire [   TQC_WIDTH_W-1:0] in_mb_width;
+  wire [  TQC_HEIGHT_W-1:0] in_mb_height;
+  wire [     TQC_MBX_W-1:0] in_mb_first_x;
+  wire [     TQC_MBY_W-1:0] in_mb_first_y;
   wire [ 16*TQC_BLOCKS-1:0] in_mb_sig;
   wire [  4*TQC_BLOCKS-1:0] in_mb_lastpos;
-  wire [     TQC_BLOCKS-1:0] in_mb_cbf;
-  wire [      TQC_REC_W-1:0] in_rd_data;
-  wire                       in_top_rd_valid;
-  wire [     TQC_SLOT_W-1:0] in_top_rd_slot;
-  wire [      TQC_MBX_W-1:0] in_top_rd_x;
+  wire [    TQC_BLOCKS-1:0] in_mb_cbf;
+  wire [     TQC_REC_W-1:0] in_rd_data;
+  wire                      in_top_rd_valid;
+  wire [    TQC_SLOT_W-1:0] in_top_rd_slot;
+  wire [     TQC_MBX_W-1:0] in_top_rd_column;
 
-  wire                       se_mb_done;
-  wire                       se_mb_start;
-  wire                       se_rd_valid;
-  wire [     TQC_SLOT_W-1:0] se_rd_slot;
-  wire [     TQC_BEAT_W-1:0] se_rd_beat;
+  wire                      se_mb_done;
+  wire                      se_mb_start;
+  wire                      se_rd_valid;
+  wire [    TQC_SLOT_W-1:0] se_rd_slot;
+  wire [    TQC_BEAT_W-1:0] se_rd_beat;
 
   // ---------------------------------------------------------------------------
   // Binding, closing and aborts
   // ---------------------------------------------------------------------------
-  wire                       in_bind_valid;
-  wire [   TQC_STREAM_W-1:0] in_bind_stream;
-  wire [      TQC_TAG_W-1:0] in_bind_tag;
-  wire [      TQC_MBX_W-1:0] in_bind_x;
-  wire [      TQC_MBY_W-1:0] in_bind_y;
-  wire                       in_bind_first;
-  wire                       regs_bind_done;
-  wire [                1:0] regs_bind_result;
-  wire [    TQC_ENTRY_W-1:0] regs_bind_entry;
-  wire [ TQC_HDR_BITS_W-1:0] regs_bind_hdr_bits;
-  wire                       regs_bind_slice_type;
-  wire [       TQC_QP_W-1:0] regs_bind_qp;
-  wire [                1:0] regs_bind_init_idc;
-  wire [    TQC_WIDTH_W-1:0] regs_bind_width;
-  wire [   TQC_HEIGHT_W-1:0] regs_bind_height;
-  wire                       regs_bind_last;
-  wire                       in_close_valid;
-  wire [   TQC_STREAM_W-1:0] in_close_stream;
-  wire [      TQC_TAG_W-1:0] in_close_tag;
-  wire                       regs_abort_valid;
-  wire [   TQC_STREAM_W-1:0] regs_abort_stream;
-  wire [      TQC_TAG_W-1:0] regs_abort_tag;
-  wire [      TQC_ERR_W-1:0] in_err;
-  wire                       in_open_valid;
-  wire [   TQC_STREAM_W-1:0] in_open_stream;
-  wire [      TQC_TAG_W-1:0] in_open_tag;
-  wire                       in_busy;
+  wire                      in_bind_valid;
+  wire [  TQC_STREAM_W-1:0] in_bind_stream;
+  wire [     TQC_TAG_W-1:0] in_bind_tag;
+  wire [     TQC_MBX_W-1:0] in_bind_x;
+  wire [     TQC_MBY_W-1:0] in_bind_y;
+  wire                      in_bind_first;
+  wire                      regs_bind_done;
+  wire [               1:0] regs_bind_result;
+  wire [   TQC_ENTRY_W-1:0] regs_bind_entry;
+  wire [TQC_HDR_BITS_W-1:0] regs_bind_hdr_bits;
+  wire                      regs_bind_slice_type;
+  wire [      TQC_QP_W-1:0] regs_bind_qp;
+  wire [               1:0] regs_bind_init_idc;
+  wire [   TQC_WIDTH_W-1:0] regs_bind_width;
+  wire [  TQC_HEIGHT_W-1:0] regs_bind_height;
+  wire                      regs_bind_last;
+  wire                      in_close_valid;
+  wire [  TQC_STREAM_W-1:0] in_close_stream;
+  wire [     TQC_TAG_W-1:0] in_close_tag;
+  wire                      regs_abort_valid;
+  wire [  TQC_STREAM_W-1:0] regs_abort_stream;
+  wire [     TQC_TAG_W-1:0] regs_abort_tag;
+  wire [     TQC_ERR_W-1:0] in_err;
+  wire                      in_open_valid;
+  wire [  TQC_STREAM_W-1:0] in_open_stream;
+  wire [     TQC_TAG_W-1:0] in_open_tag;
+  wire                      in_busy;
 
   // ---------------------------------------------------------------------------
   // Neighbor context
   // ---------------------------------------------------------------------------
-  wire                       nbr_ctx_valid;
-  wire                       nbr_skip;
-  wire [                1:0] nbr_skip_ctx;
-  wire [                1:0] nbr_mbtype_ctx;
-  wire [                1:0] nbr_chroma_ctx;
-  wire [                1:0] nbr_cbp_a;
-  wire [                1:0] nbr_cbp_b;
-  wire [                1:0] nbr_cbpc_a;
-  wire [                1:0] nbr_cbpc_b;
-  wire [     TQC_NCBF_W-1:0] nbr_cbf_a;
-  wire [     TQC_NCBF_W-1:0] nbr_cbf_b;
-  wire [     TQC_NMVD_W-1:0] nbr_mvd_a;
-  wire [     TQC_NMVD_W-1:0] nbr_mvd_b;
-  wire                       nbr_qpd_prev;
+  wire                      nbr_ctx_valid;
+  wire                      nbr_skip;
+  wire [               1:0] nbr_skip_ctx;
+  wire [               1:0] nbr_mbtype_ctx;
+  wire [               1:0] nbr_chroma_ctx;
+  wire [               1:0] nbr_cbp_a;
+  wire [               1:0] nbr_cbp_b;
+  wire [               1:0] nbr_cbpc_a;
+  wire [               1:0] nbr_cbpc_b;
+  wire [    TQC_NCBF_W-1:0] nbr_cbf_a;
+  wire [    TQC_NCBF_W-1:0] nbr_cbf_b;
+  wire [    TQC_NMVD_W-1:0] nbr_mvd_a;
+  wire [    TQC_NMVD_W-1:0] nbr_mvd_b;
+  wire                      nbr_qpd_prev;
 
   // ---------------------------------------------------------------------------
   // Tokens
   // ---------------------------------------------------------------------------
-  wire                       se_tok_valid;
-  wire [ TQC_TOK_KIND_W-1:0] se_tok_kind;
-  wire [      TQC_TOK_W-1:0] se_tok_data;
-  wire                       ae_se_ready;
-  wire                       ae_tok_valid;
-  wire [ TQC_TOK_KIND_W-1:0] ae_tok_kind;
-  wire [      TQC_TOK_W-1:0] ae_tok_data;
-  wire                       nal_ae_ready;
+  wire                      se_tok_valid;
+  wire [TQC_TOK_KIND_W-1:0] se_tok_kind;
+  wire [     TQC_TOK_W-1:0] se_tok_data;
+  wire                      ae_se_ready;
+  wire                      ae_tok_valid;
+  wire [TQC_TOK_KIND_W-1:0] ae_tok_kind;
+  wire [     TQC_TOK_W-1:0] ae_tok_data;
+  wire                      nal_ae_ready;
 
   // ---------------------------------------------------------------------------
   // Packer to register file
   // ---------------------------------------------------------------------------
-  wire                       nal_hdr_rd_valid;
-  wire [    TQC_QRAM_AW-1:0] nal_hdr_rd_addr;
-  wire [     TQC_QRAM_W-1:0] regs_hdr_rdata;
-  wire                       nal_rel_valid;
-  wire [    TQC_ENTRY_W-1:0] nal_rel_entry;
-  wire                       nal_pic_valid;
-  wire [   TQC_STREAM_W-1:0] nal_pic_stream;
-  wire [      TQC_TAG_W-1:0] nal_pic_tag;
-  wire                       nal_pic_discard;
-  wire [     TQC_BINS_W-1:0] nal_pic_bins;
-  wire [               31:0] nal_pic_bytes;
-  wire [               15:0] nal_pic_zero_words;
-  wire                       nal_busy;
+  wire                      nal_hdr_rd_valid;
+  wire [   TQC_QRAM_AW-1:0] nal_hdr_rd_addr;
+  wire [    TQC_QRAM_W-1:0] regs_hdr_rdata;
+  wire                      nal_rel_valid;
+  wire [   TQC_ENTRY_W-1:0] nal_rel_entry;
+  wire                      nal_pic_valid;
+  wire [  TQC_STREAM_W-1:0] nal_pic_stream;
+  wire [     TQC_TAG_W-1:0] nal_pic_tag;
+  wire                      nal_pic_discard;
+  wire [    TQC_BINS_W-1:0] nal_pic_bins;
+  wire [              31:0] nal_pic_bytes;
+  wire [              15:0] nal_pic_zero_words;
+  wire                      nal_busy;
 
   // ---------------------------------------------------------------------------
   // Units
@@ -273,7 +273,7 @@ module tq_cabac (
       .in_rd_data          (in_rd_data),
       .in_top_rd_valid     (in_top_rd_valid),
       .in_top_rd_slot      (in_top_rd_slot),
-      .in_top_rd_x         (in_top_rd_x),
+      .in_top_rd_column    (in_top_rd_column),
       .in_bind_valid       (in_bind_valid),
       .in_bind_stream      (in_bind_stream),
       .in_bind_tag         (in_bind_tag),
@@ -308,7 +308,7 @@ module tq_cabac (
       .rst_n            (core_rst_n),
       .in_top_rd_valid  (in_top_rd_valid),
       .in_top_rd_slot   (in_top_rd_slot),
-      .in_top_rd_x      (in_top_rd_x),
+      .in_top_rd_column (in_top_rd_column),
       .se_mb_start      (se_mb_start),
       .in_mb_slot       (in_mb_slot),
       .in_mb_x          (in_mb_x),
@@ -320,10 +320,9 @@ module tq_cabac (
       .in_mb_mvd        (in_mb_mvd),
       .in_mb_cbf        (in_mb_cbf),
       .in_mb_slice_first(in_mb_slice_first),
+      .in_mb_slice_type (in_mb_slice_type),
       .in_mb_first_x    (in_mb_first_x),
       .in_mb_first_y    (in_mb_first_y),
-      .in_mb_width      (in_mb_width),
-      .in_mb_height     (in_mb_height),
       .nbr_ctx_valid    (nbr_ctx_valid),
       .nbr_skip         (nbr_skip),
       .nbr_skip_ctx     (nbr_skip_ctx),
@@ -348,8 +347,6 @@ module tq_cabac (
       .in_mb_cut        (in_mb_cut),
       .in_mb_stream     (in_mb_stream),
       .in_mb_tag        (in_mb_tag),
-      .in_mb_x          (in_mb_x),
-      .in_mb_y          (in_mb_y),
       .in_mb_type       (in_mb_type),
       .in_mb_qp         (in_mb_qp),
       .in_mb_cbp        (in_mb_cbp),
