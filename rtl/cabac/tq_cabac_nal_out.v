@@ -61,6 +61,7 @@ module tq_cabac_nal_out (
   assign advance = (fill_q <= ADVANCE_FILL) && !end_q;
 
   reg     [8*BUF_BYTES-1:0] buf_d;
+  wire    [           63:0] group_bytes = {8'd0, e_bytes};
   reg     [            4:0] base;
   reg     [            4:0] offset;
   integer                   p;
@@ -80,7 +81,7 @@ module tq_cabac_nal_out (
       for (p = 0; p < BUF_BYTES; p = p + 1) begin
         offset = p[4:0] - base;
         if (p[4:0] >= base && offset < {2'd0, e_count}) begin
-          buf_d[8*p+:8] = e_bytes[8*offset[2:0]+:8];
+          buf_d[8*p+:8] = group_bytes[8*offset[2:0]+:8];
         end
       end
     end
