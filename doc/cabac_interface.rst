@@ -228,7 +228,10 @@ last only in a few fields needs only those writes.
 A push is rejected, and sets one flag, in this order of checks: a parameter
 out of range (``BAD_PARAM``), a full queue (``QUEUE_FULL``), or a tag equal to
 the stream's closed tag (``PUSH_DISCARD``, Section 5.3). A rejected push
-leaves the queue unchanged. An entry counts in ``Q_LEVEL`` from its push until
+leaves the queue unchanged and completes without PSLVERR. The parameters and
+the queue level are checked in the second wait state, and a push rejected by
+them completes with two wait states. The closed tag is checked in the cycle
+in which the push completes. An entry counts in ``Q_LEVEL`` from its push until
 the coder has read its header bits or dropped it.
 
 5.2 Binding
@@ -397,7 +400,9 @@ Bits   Field        Meaning
 ====== ============ ============================================================
 
 Table 8 gives the staging registers of a slice and the range of each field.
-A field out of range rejects the push.
+A field out of range rejects the push, and ``INIT_IDC`` 3 does so in I slices
+too. Bits of ``SLICE_A`` to ``SLICE_C`` and ``IRQ_EN`` outside their fields
+are not stored and read as zero.
 
 Table 8. Slice staging registers.
 
@@ -486,6 +491,9 @@ APB abort taken in the cycle a record of     the abort goes first; the record
 that picture binds or starts                 is dropped and no entry is taken
 APB abort and a marker for one picture       the first taken cuts; the other
                                              changes nothing
+APB abort taken in the cycle the record      entries of either tag are
+input closes another picture of that stream  discarded from the head; the
+                                             abort's tag becomes the closed tag
 APB abort of a picture whose last record has the picture completes; its
 entered                                      entries are discarded
 ERR write-one-to-clear in the cycle a flag   the flag stays set

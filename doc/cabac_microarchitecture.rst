@@ -239,3 +239,89 @@ being header bit 0. The read always goes first on the RAM.
 ``nal_pic_bytes`` and ``nal_pic_zero_words`` for ``LAST_PIC`` and its
 neighbors. ``nal_busy`` is high while a NAL unit is open or a token waits in
 the packer.
+
+7 Register file
+===============
+
+``tq_cabac_regs`` samples each APB request into flops in its setup cycle and
+again in its first access cycle, decodes it in the next cycle and raises
+PREADY in the third access cycle. Register writes take effect in the cycle
+after the transfer completes, and an ``ERR`` bit that is set in that cycle
+stays set. ``irq`` and ``STATUS`` are registered copies of the flags and the
+unit inputs, one cycle behind them.
+
+A ``PUSH`` checks the slice parameters and its queue level when it is
+decoded. A push rejected there completes like any register access. Otherwise
+``tq_cabac_regs_queue`` copies the staging words to the free entry, one
+128-bit line a cycle, line ``l`` holding ``HDR4l`` to ``HDR4l+3`` with
+``HDR4l`` in bits 127:96. A header read of the packer takes the RAM first and
+holds the copy for that cycle. PREADY follows the last line, so a push takes
+10 wait states plus one for each header read during the copy. The packer
+never reads in two consecutive cycles, so a push finishes within 18 wait
+states. The closed-tag check and the append take place in the PREADY cycle,
+and binding sees the new entry from the next cycle.
+
+Each of the 32 entries has a state (free, queued, taken) in flops beside its
+slice parameters. Each stream keeps an ordered list of up to four queued entry
+numbers with a count. A push takes the lowest free entry of its stream, so an
+entry freed behind a taken one is used again at once. Binding takes the head
+of the list (queued to taken), a discard removes matching entries from the
+head (queued to free), and a release of the packer frees a taken entry.
+``Q_LEVEL`` counts the entries that are not free.
+
+A bind request is evaluated in one cycle from the head entry of its stream and
+answered from flops in the next, and a request is not evaluated in the cycle
+of its own answer. A request waits a cycle when its stream is being discarded
+in that cycle. An APB abort answers ``ABORTED`` to a request for its picture
+that is evaluated in the cycle its write completes or in the cycle it is
+taken, so an entry of an aborted picture is never taken. A close of the record
+input and an APB abort can meet on one stream. Entries carrying either tag
+are then discarded, and the abort's tag becomes the closed tag. A closed tag
+is cleared when a picture of another tag takes its first entry on the stream.
+
+8 NAL packer
+============
+
+``tq_cabac_nal`` is a four-stage pipeline. A two-entry token FIFO, whose
+ready comes from a flop, feeds the generator, which forms one group of up to
+four raw bytes a cycle. The escape stage inserts emulation prevention bytes,
+giving up to seven bytes a group, and counts the picture's bytes. A 16-byte
+buffer then collects the bytes of one NAL unit for the output register. All
+stages move together while the buffer holds nine bytes or fewer and no NAL
+end waits in it, so a group of seven always fits and the decision comes from
+flops. A full beat leaves only while a fifth byte waits, so the last beat of a
+NAL unit always carries at least one byte and is the only one with a partial
+``m_nal_tkeep``. DATA tokens of four bytes pass at one a cycle, and stalls come
+only from inserted bytes.
+
+Table 5 lists the generator states.
+
+Table 5. Packer generator states.
+
+========= =====================================================================
+State     Work
+========= =====================================================================
+G_IDLE    takes a token: DATA bytes, the start code of a SLICE (and the read of
+          header line 0), a CUT, or an END
+G_HWAIT   one cycle for the first header line
+G_HDR     one header word a cycle, the last word filled with
+          ``cabac_alignment_one_bit``; the entry is released with that word
+G_ZWAIT   waits until the group register is empty, so every byte before the
+          zero words has been counted
+G_ZCALC   32 x bytes + 288 x MBs
+G_ZDIFF   3 x bins minus that sum
+G_ZLOOP   one ``cabac_zero_word`` a cycle while the difference is positive,
+          subtracting 96 for each, then the end of the NAL unit with ``eop``
+G_DRAIN   holds the counts until the picture's last beat is in the output
+          register
+========= =====================================================================
+
+The first word of each header line is taken straight from
+``regs_hdr_rdata``, the line is kept in a register, and the next line is
+requested at the same time. Reads therefore come at least four cycles apart within a header, and
+at least two cycles apart at its start. The picture's MB count is the width
+times the height of its first SLICE token. Its bin count adds the bins of
+each END. A closing CUT ends an open NAL unit with an empty group marked
+``eop`` and ``discard``, or sends a lone start code with those marks when no
+NAL unit is open. The counts are copied when a picture's last beat is loaded
+and reported one cycle after that beat transfers.
