@@ -19,7 +19,10 @@ module tq_cabac_nal_chk (
     input logic        m_nal_tlast,
     input logic [ 8:0] m_nal_tuser,
     input logic [ 1:0] fifo_count_q,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the word within the line matters here
     input logic [ 4:0] hdr_word_q,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [ 2:0] gen_state_q
 );
 

@@ -36,7 +36,9 @@ module tq_cabac_regs_chk (
   // ---------------------------------------------------------------------------
   logic past_ok;
   logic in_reset;
-  bit   started = 1'b0;
+  bit   started;
+
+  initial started = 1'b0;
 
   always @(posedge clk) begin
     started <= 1'b1;
@@ -154,7 +156,10 @@ module tq_cabac_regs_queue_chk (
     input logic         push_append,
     input logic         push_start,
     input logic         nal_hdr_rd_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the line number does not matter here
     input logic [  7:0] nal_hdr_rd_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic         nal_rel_valid,
     input logic [  4:0] nal_rel_entry,
     input logic         bind_take,
@@ -211,13 +216,31 @@ module tq_cabac_regs_queue_chk (
     assert property (listed == count_q[s]);
   end
 
+  // previous states kept here, since $past of an unpacked element does not
+  // build in every simulator
+  logic [1:0] state_prev_q[32];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < 32; e++) begin
+        state_prev_q[e] <= ST_FREE;
+      end
+    end else begin
+      for (int e = 0; e < 32; e++) begin
+        state_prev_q[e] <= state_q[e];
+      end
+    end
+  end
+
   for (genvar e = 0; e < 32; e++) begin : g_entry
     a_state_legal :
     assert property (state_q[e] != 2'd3);
     a_queued_after_free :
-    assert property ($changed(state_q[e]) && state_q[e] == ST_QUEUED |-> $past(state_q[e] == ST_FREE));
+    assert property (state_q[e] == ST_QUEUED && state_prev_q[e] != ST_QUEUED |->
+                     state_prev_q[e] == ST_FREE);
     a_taken_after_queued :
-    assert property ($changed(state_q[e]) && state_q[e] == ST_TAKEN |-> $past(state_q[e] == ST_QUEUED));
+    assert property (state_q[e] == ST_TAKEN && state_prev_q[e] != ST_TAKEN |->
+                     state_prev_q[e] == ST_QUEUED);
   end
 
   // ---------------------------------------------------------------------------
