@@ -156,8 +156,14 @@ outputs in that cycle and raises ``nbr_ctx_valid`` for one cycle at most four
 cycles later. The outputs of Table 3 are valid from then until the next
 ``se_mb_start``. The neighbor unit then updates its left context and writes
 the MB's top entry. It reads the top entry of an MB into a per-slot register
-when ``in_top_rd_valid`` names the slot and column, which ``tq_cabac_in``
-raises when it parses beat 0 of a record.
+when ``in_top_rd_valid`` names the slot (``in_top_rd_slot``) and column
+(``in_top_rd_column``), which ``tq_cabac_in`` raises for one cycle when it
+takes beat 0 of a record. Besides the outputs of Table 3, the neighbor unit
+reads ``in_mb_slot``, ``in_mb_x``, ``in_mb_y``, ``in_mb_type``, ``in_mb_cbp``,
+``in_mb_chroma_mode``, ``in_mb_mv``, ``in_mb_mvd``, ``in_mb_cbf``,
+``in_mb_slice_first``, ``in_mb_slice_type``, ``in_mb_first_x`` and
+``in_mb_first_y``. Availability needs no picture width, because the raster
+order of two MBs follows from their rows and columns.
 
 Table 3. Neighbor outputs.
 
@@ -325,3 +331,94 @@ each END. A closing CUT ends an open NAL unit with an empty group marked
 ``eop`` and ``discard``, or sends a lone start code with those marks when no
 NAL unit is open. The counts are copied when a picture's last beat is loaded
 and reported one cycle after that beat transfers.
+
+9 Record input
+==============
+
+``tq_cabac_in`` takes the record stream through a two-beat buffer whose
+``s_rec_tready`` is a flop, high while fewer than two beats are held, so
+the port takes one beat a cycle while ingest keeps up. A record streams into
+a free slot as it arrives and is decided once its beat 55 has come with
+TLAST, as the interface specifies. Beat 0 is kept in a register and is not
+written to the RAM. Beats 1 to 55 go to word ``64 x slot + beat`` in every
+cycle without a sequencer read. The MPM flags, rem modes, MVs and MVDs of
+beats 1, 3 and 4 are copied to slot registers, and each level beat updates
+the block summaries of its slot. The summary of a beat takes the OR of each
+16-bit level, gated by the coded block pattern, with scan position 0 masked
+for I_16x16 luma and chroma AC blocks, and the top set bit of the eight.
+
+Table 6 lists the states of the record steps.
+
+========== ====================================================================
+State      Work
+========== ====================================================================
+ST_HEAD    applies a pending APB cut, takes markers and bad beats 0, and starts
+           a record once its slot is free; sets ``end_of_slice_flag`` of the
+           previous MB and raises ``in_top_rd_valid``
+ST_TAKE    beats 1 to 55 into the slot, framing checked on every beat
+ST_DECIDE  the order checks of the interface (Section 4.2), one cut a cycle
+ST_BIND    holds ``in_bind_valid`` until ``regs_bind_done``
+ST_COMMIT  allocates the slot, complete, live or cut
+ST_RESYNC  drops beats up to TLAST
+========== ====================================================================
+
+A record takes HEAD, 55 TAKE cycles, DECIDE and COMMIT when no slice starts,
+58 cycles in all, plus one cycle for each sequencer read that meets a beat.
+A slice start adds the bind wait and one cycle. Slots are allocated in ring
+order and released from the head. The head-slot outputs are loaded every
+cycle from the slot after the release, so the next slot is presented in the
+cycle after ``se_mb_done`` when it is ready.
+
+A record of another picture than the open one streams into the second free
+slot and leaves the first one for the open picture's cut, because that
+picture is cut before the record is taken and its cut must reach the
+sequencer first. When the open picture still has MBs in the buffer, their
+slots are marked and the reserved slot is filled with a second cut slot of
+the same picture, which the sequencer ignores. An APB abort sets the stream's
+abort record and closed tag at once. Its cut of the open picture waits for the
+next HEAD, DECIDE or BIND cycle, so that a slot holding a record in flight is
+never taken by a cut slot. In the cycle of the abort every step waits except
+the bind answer.
+
+A cut marks every occupied slot of the open picture that is not released in
+the same cycle, so that a slot leaving the buffer never takes the mark with
+it. When no slot is marked and no slot of the picture is about to be
+allocated, a cut-only slot is taken as soon as a slot is free, and the record
+steps wait for it.
+
+10 Neighbor context
+===================
+
+``tq_cabac_nbr`` keeps one 45-bit entry per MB column in the top store (a
+``tq_ram_sp`` of 256 words, mapped to the 256 x 64 macro) and the same entry
+for the previous MB in flops. Table 7 gives the entry.
+
+====== ========= ===============================================================
+Bits   Field     Meaning
+====== ========= ===============================================================
+1:0    kind      0 P_Skip, 1 inter, 2 I_NxN, 3 I_16x16
+2      cmode     intra with ``intra_chroma_pred_mode`` not zero
+8:3    cbp       coded block pattern as coded (zero for P_Skip)
+19:9   cbf       ``coded_block_flag`` of the edge blocks, ``TQC_NCBF_*`` order
+43:20  amvd      absMvdComp of the edge halves, zero for intra and P_Skip
+44     zmv       the edge 4x4 block used by the skip predictor is inter with MV
+                 (0, 0)
+====== ========= ===============================================================
+
+The top entry holds the bottom row of the MB (bottom-left block for ``zmv``)
+and the left context its right column (top-right block for ``zmv``). In the
+cycle of ``se_mb_start`` the unit takes the slot's top entry, the left
+context, both availabilities and the MB's own fields into stage 1. Stage 2
+decides the skip, registers every output of Table 3 with ``nbr_ctx_valid``
+two cycles after the start, and loads the left context and the write of the
+top entry, which the RAM takes in the next cycle. The read of an ingest
+waits one cycle when it meets that write. The MB above a record is at least
+four MBs older, so its slot was released and its entry written before the
+record can take a slot and read the column.
+
+Every output is masked by availability: A needs a column above 0 and (row,
+column - 1) not before the slice's first MB in raster order, and B a row above
+0 and (row - 1, column) likewise. An unavailable neighbor gives the
+``coded_block_flag`` term of an intra MB as 1 and every other term as 0,
+which also keeps the store's entries of older pictures and slices out of the
+context.

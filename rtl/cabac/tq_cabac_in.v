@@ -87,16 +87,16 @@ module tq_cabac_in (
 
   `include "tq_cabac_defs.vh"
 
+
   // ---------------------------------------------------------------------------
   // States
   // ---------------------------------------------------------------------------
-  localparam [2:0] ST_HEAD = 3'd0;  // waiting for beat 0
-  localparam [2:0] ST_DECIDE = 3'd1;  // beat 0 held, checks
-  localparam [2:0] ST_BIND = 3'd2;  // slice entry requested
-  localparam [2:0] ST_ALLOC = 3'd3;  // waiting for a free slot
-  localparam [2:0] ST_TAKE = 3'd4;  // beats into the slot
-  localparam [2:0] ST_DROP = 3'd5;  // beats dropped, framing checked
-  localparam [2:0] ST_RESYNC = 3'd6;  // beats dropped up to TLAST
+  localparam [2:0] ST_HEAD = 3'd0;  // beat 0, markers, slot for the record
+  localparam [2:0] ST_TAKE = 3'd1;  // beats 1..55 into the record's slot
+  localparam [2:0] ST_DECIDE = 3'd2;  // record complete, order checks
+  localparam [2:0] ST_BIND = 3'd3;  // slice entry requested
+  localparam [2:0] ST_COMMIT = 3'd4;  // slot allocated to the record
+  localparam [2:0] ST_RESYNC = 3'd5;  // beats dropped up to TLAST
 
   localparam [5:0] LAST_BEAT = 6'd55;
   localparam integer HDR_W = TQC_RH_I16M_LSB + 2;
@@ -127,11 +127,15 @@ module tq_cabac_in (
   // ---------------------------------------------------------------------------
   reg [2:0] state_q;
   reg [HDR_W-1:0] hdr_q;
-  reg hdr_last_q;
   reg [TQC_BEAT_W-1:0] beat_q;
   reg [TQC_SLOT_W-1:0] cur_slot_q;
   reg rec_entry_q;
-  reg rec_last_q;
+
+  // A record of another picture than the open one streams into the slot after
+  // the tail, which stays free for the cut slot of the open picture.
+  reg rsv_q;
+  reg [TQC_STREAM_W-1:0] rsv_stream_q;
+  reg [TQC_TAG_W-1:0] rsv_tag_q;
 
   // open picture
   reg open_valid_q;
@@ -161,45 +165,47 @@ module tq_cabac_in (
   reg [TQC_STREAMS-1:0] closed_valid_q;
   reg [TQC_TAG_W-1:0] closed_tag_q[0:TQC_STREAMS-1];
 
-  // dropped picture and pending cut slot
-  reg drop_valid_q;
-  reg [TQC_STREAM_W-1:0] drop_stream_q;
-  reg [TQC_TAG_W-1:0] drop_tag_q;
+  // APB abort of the open picture, applied between records
+  reg cut_pend_q;
+  reg [TQC_STREAM_W-1:0] cut_pend_stream_q;
+  reg [TQC_TAG_W-1:0] cut_pend_tag_q;
+
+  // cut slot of a picture with no MB left in the buffer
   reg cutonly_q;
   reg [TQC_STREAM_W-1:0] cutonly_stream_q;
   reg [TQC_TAG_W-1:0] cutonly_tag_q;
 
   // ---------------------------------------------------------------------------
-  // Header fields of the held beat 0
+  // Header fields
   // ---------------------------------------------------------------------------
-  wire [1:0] hdr_kind = hdr_q[TQC_RH_KIND_LSB+:2];
-  wire [TQC_STREAM_W-1:0] hdr_stream = hdr_q[TQC_RH_STREAM_LSB+:TQC_STREAM_W];
-  wire [TQC_TAG_W-1:0] hdr_tag = hdr_q[TQC_RH_TAG_LSB+:TQC_TAG_W];
-  wire [TQC_MBX_W-1:0] hdr_x = hdr_q[TQC_RH_MBX_LSB+:TQC_MBX_W];
-  wire [TQC_MBY_W-1:0] hdr_y = hdr_q[TQC_RH_MBY_LSB+:TQC_MBY_W];
-  wire [2:0] hdr_type = hdr_q[TQC_RH_TYPE_LSB+:3];
-  wire [TQC_QP_W-1:0] hdr_qp = hdr_q[TQC_RH_QP_LSB+:TQC_QP_W];
-  wire hdr_slice = hdr_q[TQC_RH_SLICE_BIT];
-  wire hdr_ptype = hdr_q[TQC_RH_PTYPE_BIT];
-  wire [5:0] hdr_cbp = hdr_q[TQC_RH_CBP_LSB+:6];
-  wire [1:0] hdr_chroma_mode = hdr_q[TQC_RH_CMODE_LSB+:2];
-  wire [1:0] hdr_i16_mode = hdr_q[TQC_RH_I16M_LSB+:2];
+  // Beat 0 is examined at the buffer head, then held until the record is decided.
+  wire [HDR_W-1:0] hdr = (state_q == ST_HEAD) ? head_data[HDR_W-1:0] : hdr_q;
+  wire [1:0] hdr_kind = hdr[TQC_RH_KIND_LSB+:2];
+  wire [TQC_STREAM_W-1:0] hdr_stream = hdr[TQC_RH_STREAM_LSB+:TQC_STREAM_W];
+  wire [TQC_TAG_W-1:0] hdr_tag = hdr[TQC_RH_TAG_LSB+:TQC_TAG_W];
+  wire [TQC_MBX_W-1:0] hdr_x = hdr[TQC_RH_MBX_LSB+:TQC_MBX_W];
+  wire [TQC_MBY_W-1:0] hdr_y = hdr[TQC_RH_MBY_LSB+:TQC_MBY_W];
+  wire [2:0] hdr_type = hdr[TQC_RH_TYPE_LSB+:3];
+  wire [TQC_QP_W-1:0] hdr_qp = hdr[TQC_RH_QP_LSB+:TQC_QP_W];
+  wire hdr_slice = hdr[TQC_RH_SLICE_BIT];
+  wire hdr_ptype = hdr[TQC_RH_PTYPE_BIT];
+  wire [5:0] hdr_cbp = hdr[TQC_RH_CBP_LSB+:6];
+  wire [1:0] hdr_chroma_mode = hdr[TQC_RH_CMODE_LSB+:2];
+  wire [1:0] hdr_i16_mode = hdr[TQC_RH_I16M_LSB+:2];
 
   // I_16x16 luma pattern is all or nothing
   wire hdr_i16 = (hdr_type == TQC_MB_I16X16);
   wire [5:0] hdr_cbp_adj = (hdr_i16 && (|hdr_cbp[3:0])) ? {hdr_cbp[5:4], 4'hF} : hdr_cbp;
 
   // framing of beat 0
-  wire hdr_reserved = hdr_kind[1];
+  wire hdr_mb = (hdr_kind == TQC_KIND_MB[1:0]);
   wire hdr_marker = (hdr_kind == TQC_KIND_ABORT[1:0]);
-  wire hdr_framing_bad = hdr_reserved || (hdr_marker != hdr_last_q);
+  wire hdr_framing_bad = hdr_kind[1] || (hdr_marker != head_last);
 
   // picture relations
   wire hdr_aborted = abort_valid_q[hdr_stream] && (abort_tag_q[hdr_stream] == hdr_tag);
   wire hdr_closed = closed_valid_q[hdr_stream] && (closed_tag_q[hdr_stream] == hdr_tag);
-  wire hdr_dropped = drop_valid_q && (drop_stream_q == hdr_stream) && (drop_tag_q == hdr_tag);
   wire hdr_same = open_valid_q && (open_stream_q == hdr_stream) && (open_tag_q == hdr_tag);
-  wire hdr_outside = ({1'b0, hdr_x} >= pic_width_q) || (hdr_y >= pic_height_q);
   wire hdr_expected = (hdr_x == next_x_q) && (hdr_y == next_y_q);
   wire hdr_start = (hdr_x == {TQC_MBX_W{1'b0}}) && (hdr_y == {TQC_MBY_W{1'b0}}) && hdr_slice;
 
@@ -228,21 +234,23 @@ module tq_cabac_in (
 
   reg alloc_go;
   reg alloc_cut;
-  reg alloc_cutonly;
+  reg alloc_aux;
+  reg alloc_filler;
   reg beat_go;
-  reg complete_go;
   reg eos_go;
   reg [TQC_SLOTS-1:0] cut_mask;
 
-  wire [2:0] alloc_stream = alloc_cutonly ? cutonly_stream_q : hdr_stream;
-  wire [3:0] alloc_tag = alloc_cutonly ? cutonly_tag_q : hdr_tag;
+  wire [2:0] alloc_stream = !alloc_aux ? hdr_stream : alloc_filler ? rsv_stream_q : cutonly_stream_q;
+  wire [3:0] alloc_tag = !alloc_aux ? hdr_tag : alloc_filler ? rsv_tag_q : cutonly_tag_q;
   wire alloc_live = alloc_go && !alloc_cut;
+  wire alloc_entry = rec_entry_q && !alloc_aux;
 
   tq_cabac_in_slots u_slots (
       .clk              (clk),
       .rst_n            (rst_n),
       .alloc_valid      (alloc_go),
       .alloc_cut        (alloc_cut),
+      .alloc_complete   (!alloc_aux),
       .alloc_stream     (alloc_stream),
       .alloc_tag        (alloc_tag),
       .alloc_x          (hdr_x),
@@ -252,8 +260,8 @@ module tq_cabac_in (
       .alloc_cbp        (hdr_cbp_adj),
       .alloc_chroma_mode(hdr_chroma_mode),
       .alloc_i16_mode   (hdr_i16_mode),
-      .alloc_slice_first(rec_entry_q && !alloc_cutonly),
-      .alloc_pic_first  (hdr_start && rec_entry_q && !alloc_cutonly),
+      .alloc_slice_first(alloc_entry),
+      .alloc_pic_first  (alloc_entry && hdr_start),
       .alloc_pic_last   (alloc_live && hdr_pic_last),
       .alloc_entry      (sl_entry_q),
       .alloc_hdr_bits   (sl_hdr_bits_q),
@@ -272,8 +280,8 @@ module tq_cabac_in (
       .beat_slot        (cur_slot_q),
       .beat_index       (beat_q),
       .beat_data        (head_data),
-      .complete_valid   (complete_go),
-      .complete_slot    (cur_slot_q),
+      .beat_type        (hdr_type),
+      .beat_cbp         (hdr_cbp_adj),
       .eos_valid        (eos_go),
       .eos_slot         (prev_slot_q),
       .eos_value        (hdr_slice),
@@ -335,20 +343,27 @@ module tq_cabac_in (
   );
 
   // ---------------------------------------------------------------------------
-  // Abort taken from the register file
-  // ---------------------------------------------------------------------------
-  // An abort cycle freezes every record step but the bind answer, so that the
-  // abort goes first on any record of its picture.
-  wire abort_hit_open = regs_abort_valid && open_valid_q &&
-      (regs_abort_stream == open_stream_q) && (regs_abort_tag == open_tag_q);
-  wire frozen = regs_abort_valid;
-
-  // ---------------------------------------------------------------------------
   // Record steps
   // ---------------------------------------------------------------------------
+  // An abort cycle holds every step but the bind answer, which is a pulse. The
+  // abort's cut of the open picture waits for the next step between records.
+  wire frozen = regs_abort_valid;
+  wire abort_hit_open = regs_abort_valid && open_valid_q &&
+      (regs_abort_stream == open_stream_q) && (regs_abort_tag == open_tag_q);
+  wire pend_open = open_valid_q && (cut_pend_stream_q == open_stream_q) &&
+      (cut_pend_tag_q == open_tag_q);
+
+  wire lookahead = hdr_mb && hdr_same && hdr_expected && prev_valid_q;
+  wire rsv_need = open_valid_q && !hdr_same;
+  wire slot_room = rsv_need ? (slot_count <= 3'd2) : (slot_count <= 3'd3);
+  wire beat_last = (beat_q == LAST_BEAT);
+  wire framing_end = head_last != beat_last;
+  wire commit_live = open_valid_q && (open_stream_q == hdr_stream) && (open_tag_q == hdr_tag);
+
   reg [2:0] state_d;
   reg fsm_cut;
   reg fsm_cut_has_slot;
+  reg pend_apply;
   reg [TQC_ERR_W-1:0] err_d;
   reg close_go;
   reg [TQC_STREAM_W-1:0] close_stream;
@@ -356,25 +371,19 @@ module tq_cabac_in (
   reg pic_open_go;
   reg pic_close_go;
   reg slice_go;
-  reg drop_set;
-  reg drop_clear;
   reg closed_go;
   reg abort_forget;
   reg pic_start_go;
   reg bind_go;
   reg bind_end;
-
-  wire alloc_ready = slot_free && !cutonly_q && !frozen;
-  wire alloc_is_live = open_valid_q && (open_stream_q == hdr_stream) && (open_tag_q == hdr_tag);
-  wire beat_in = head_valid && !frozen;
-  wire beat_last = (beat_q == LAST_BEAT);
-  wire framing_end = head_last != beat_last;
+  reg record_go;
 
   always @(*) begin
     state_d          = state_q;
     head_pop         = 1'b0;
     fsm_cut          = 1'b0;
     fsm_cut_has_slot = 1'b0;
+    pend_apply       = 1'b0;
     err_d            = {TQC_ERR_W{1'b0}};
     close_go         = 1'b0;
     close_stream     = hdr_stream;
@@ -382,100 +391,107 @@ module tq_cabac_in (
     pic_open_go      = 1'b0;
     pic_close_go     = 1'b0;
     slice_go         = 1'b0;
-    drop_set         = 1'b0;
-    drop_clear       = 1'b0;
     closed_go        = 1'b0;
     abort_forget     = 1'b0;
     pic_start_go     = 1'b0;
     bind_go          = 1'b0;
     bind_end         = 1'b0;
+    record_go        = 1'b0;
     alloc_go         = 1'b0;
     alloc_cut        = 1'b0;
-    alloc_cutonly    = 1'b0;
+    alloc_aux        = 1'b0;
+    alloc_filler     = 1'b0;
     beat_go          = 1'b0;
-    complete_go      = 1'b0;
     eos_go           = 1'b0;
 
     case (state_q)
       // -----------------------------------------------------------------------
       ST_HEAD: begin
-        if (head_valid) begin
+        if (frozen) begin
+          state_d = ST_HEAD;
+        end else if (cut_pend_q) begin
+          pend_apply = 1'b1;
+        end else if (cutonly_q || !head_valid) begin
+          state_d = ST_HEAD;
+        end else if (hdr_framing_bad) begin
           head_pop = 1'b1;
-          state_d  = ST_DECIDE;
+          eos_go = lookahead;
+          err_d[TQC_ERR_FRAMING] = 1'b1;
+          fsm_cut = open_valid_q;
+          state_d = head_last ? ST_HEAD : ST_RESYNC;
+        end else if (hdr_marker) begin
+          head_pop = 1'b1;
+          if (hdr_aborted) begin
+            abort_forget = 1'b1;
+          end else if (hdr_same) begin
+            fsm_cut = 1'b1;
+          end else if (!hdr_closed) begin
+            close_go  = 1'b1;
+            closed_go = 1'b1;
+          end
+        end else if (slot_room) begin
+          head_pop  = 1'b1;
+          eos_go    = lookahead;
+          record_go = 1'b1;
+          state_d   = ST_TAKE;
+        end
+      end
+
+      // -----------------------------------------------------------------------
+      ST_TAKE: begin
+        if (!frozen && head_valid && !se_rd_valid) begin
+          head_pop = 1'b1;
+          beat_go  = 1'b1;
+          if (framing_end) begin
+            err_d[TQC_ERR_FRAMING] = 1'b1;
+            fsm_cut = open_valid_q;
+            state_d = head_last ? ST_HEAD : ST_RESYNC;
+          end else if (beat_last) begin
+            state_d = ST_DECIDE;
+          end
         end
       end
 
       // -----------------------------------------------------------------------
       ST_DECIDE: begin
-        if (!frozen && !cutonly_q) begin
-          if (hdr_framing_bad) begin
-            err_d[TQC_ERR_FRAMING] = 1'b1;
-            fsm_cut = open_valid_q;
-            state_d = hdr_last_q ? ST_HEAD : ST_RESYNC;
+        if (frozen || (cutonly_q && !cut_pend_q)) begin
+          state_d = ST_DECIDE;
+        end else if (cut_pend_q) begin
+          pend_apply = 1'b1;
+        end else if (hdr_aborted) begin
+          state_d = ST_HEAD;
 
-          end else if (hdr_marker) begin
-            state_d = ST_HEAD;
-            if (hdr_aborted) begin
-              abort_forget = 1'b1;
-            end else if (hdr_same) begin
-              fsm_cut = 1'b1;
-            end else if (!hdr_closed) begin
-              close_go  = 1'b1;
-              closed_go = 1'b1;
-            end
+        end else if (open_valid_q && !hdr_same) begin
+          // cut first, then look at the record again as a picture start
+          err_d[TQC_ERR_ORDER] = 1'b1;
+          fsm_cut = 1'b1;
 
-          end else if (hdr_aborted) begin
-            state_d = ST_DROP;
-
-          end else if (open_valid_q && !hdr_same) begin
-            // cut first, then look at the record again as a picture start
+        end else if (!open_valid_q) begin
+          state_d = ST_HEAD;
+          if (hdr_closed) begin
             err_d[TQC_ERR_ORDER] = 1'b1;
-            fsm_cut = 1'b1;
-
-          end else if (hdr_same) begin
-            if (hdr_outside) begin
-              err_d[TQC_ERR_RECORD] = 1'b1;
-              fsm_cut = 1'b1;
-              state_d = ST_DROP;
-            end else if (!hdr_expected || (hdr_slice && sl_last_q)) begin
-              err_d[TQC_ERR_ORDER] = 1'b1;
-              fsm_cut = 1'b1;
-              state_d = ST_DROP;
-            end else begin
-              eos_go = prev_valid_q;
-              if (hdr_slice) begin
-                bind_go = 1'b1;
-                state_d = ST_BIND;
-              end else if (hdr_bad_in_slice) begin
-                err_d[TQC_ERR_RECORD] = 1'b1;
-                fsm_cut = 1'b1;
-                state_d = ST_DROP;
-              end else if (alloc_ready) begin
-                alloc_go = 1'b1;
-                state_d  = ST_TAKE;
-              end else begin
-                state_d = ST_ALLOC;
-              end
-            end
-
+          end else if (!hdr_start) begin
+            err_d[TQC_ERR_PIC_DROPPED] = 1'b1;
+            close_go = 1'b1;
+            closed_go = 1'b1;
           end else begin
-            drop_clear = !hdr_dropped;
-            if (hdr_dropped) begin
-              state_d = ST_DROP;
-            end else if (hdr_closed) begin
-              err_d[TQC_ERR_ORDER] = 1'b1;
-              state_d = ST_DROP;
-            end else if (!hdr_start) begin
-              err_d[TQC_ERR_PIC_DROPPED] = 1'b1;
-              close_go = 1'b1;
-              closed_go = 1'b1;
-              drop_set = 1'b1;
-              state_d = ST_DROP;
-            end else begin
-              bind_go = 1'b1;
-              state_d = ST_BIND;
-            end
+            bind_go = 1'b1;
+            state_d = ST_BIND;
           end
+
+        end else if (!hdr_expected || (hdr_slice && sl_last_q)) begin
+          err_d[TQC_ERR_ORDER] = 1'b1;
+          fsm_cut = 1'b1;
+          state_d = ST_HEAD;
+        end else if (hdr_slice) begin
+          bind_go = 1'b1;
+          state_d = ST_BIND;
+        end else if (hdr_bad_in_slice) begin
+          err_d[TQC_ERR_RECORD] = 1'b1;
+          fsm_cut = 1'b1;
+          state_d = ST_HEAD;
+        end else begin
+          state_d = ST_COMMIT;
         end
       end
 
@@ -484,12 +500,12 @@ module tq_cabac_in (
       ST_BIND: begin
         if (regs_bind_done) begin
           bind_end = 1'b1;
-          state_d  = ST_DROP;
+          state_d  = ST_HEAD;
           case (regs_bind_result)
             TQC_BIND_OK: begin
               slice_go = 1'b1;
               pic_start_go = in_bind_first;
-              state_d = ST_ALLOC;
+              state_d = ST_COMMIT;
               if (in_bind_first && hdr_bad_in_answer) begin
                 // started and cut at once; the record's cut slot releases the entry
                 err_d[TQC_ERR_PIC_CUT] = 1'b1;
@@ -509,73 +525,49 @@ module tq_cabac_in (
                 err_d[TQC_ERR_PIC_DROPPED] = 1'b1;
                 close_go = 1'b1;
                 closed_go = 1'b1;
-                drop_set = 1'b1;
               end else begin
                 err_d[TQC_ERR_ORDER] = 1'b1;
                 fsm_cut = open_valid_q;
               end
             end
             default: begin
+              state_d = ST_HEAD;
             end
           endcase
+        end else if (cut_pend_q && !frozen) begin
+          pend_apply = 1'b1;
         end
       end
 
       // -----------------------------------------------------------------------
-      // A record whose picture was cut while it waited keeps a slot only to
-      // release the entry it took.
-      ST_ALLOC: begin
-        if (!frozen) begin
-          if (!alloc_is_live && !rec_entry_q) begin
-            state_d = ST_DROP;
-          end else if (alloc_ready) begin
-            alloc_go  = 1'b1;
-            alloc_cut = !alloc_is_live;
-            state_d   = alloc_is_live ? ST_TAKE : ST_DROP;
-          end
-        end
-      end
-
-      // -----------------------------------------------------------------------
-      ST_TAKE: begin
-        if (beat_in && !se_rd_valid) begin
-          head_pop = 1'b1;
-          beat_go  = 1'b1;
-          if (framing_end) begin
-            err_d[TQC_ERR_FRAMING] = 1'b1;
-            fsm_cut = 1'b1;
-            state_d = head_last ? ST_HEAD : ST_RESYNC;
-          end else if (beat_last) begin
-            complete_go = 1'b1;
-            state_d     = ST_HEAD;
-            if (rec_last_q) begin
-              pic_close_go                 = 1'b1;
-              close_go                     = 1'b1;
-              close_stream                 = open_stream_q;
-              close_tag                    = open_tag_q;
-              err_d[TQC_ERR_LAST_MISMATCH] = !sl_last_q;
-            end
-          end
-        end
-      end
-
-      // -----------------------------------------------------------------------
-      ST_DROP: begin
-        if (beat_in) begin
-          head_pop = 1'b1;
-          if (framing_end) begin
-            err_d[TQC_ERR_FRAMING] = 1'b1;
-            fsm_cut = open_valid_q;
-            state_d = head_last ? ST_HEAD : ST_RESYNC;
-          end else if (beat_last) begin
-            state_d = ST_HEAD;
+      // A reserved slot before the record is filled first: by the cut slot of
+      // the picture that the record cut, or by a copy of it when that picture
+      // still had MBs in the buffer.
+      ST_COMMIT: begin
+        if (cutonly_q) begin
+          state_d = ST_COMMIT;
+        end else if (rsv_q && (slot_tail != cur_slot_q)) begin
+          alloc_go     = 1'b1;
+          alloc_cut    = 1'b1;
+          alloc_aux    = 1'b1;
+          alloc_filler = 1'b1;
+        end else if (!commit_live && !rec_entry_q) begin
+          state_d = ST_HEAD;
+        end else begin
+          alloc_go  = 1'b1;
+          alloc_cut = !commit_live;
+          state_d   = ST_HEAD;
+          if (commit_live && hdr_pic_last) begin
+            pic_close_go                 = 1'b1;
+            close_go                     = 1'b1;
+            err_d[TQC_ERR_LAST_MISMATCH] = !sl_last_q;
           end
         end
       end
 
       // -----------------------------------------------------------------------
       ST_RESYNC: begin
-        if (beat_in) begin
+        if (!frozen && head_valid) begin
           head_pop = 1'b1;
           if (head_last) begin
             state_d = ST_HEAD;
@@ -588,16 +580,10 @@ module tq_cabac_in (
       end
     endcase
 
-    // cut slot of a picture with no MB left in the buffer
-    if (cutonly_q && slot_free && !frozen) begin
-      alloc_go      = 1'b1;
-      alloc_cut     = 1'b1;
-      alloc_cutonly = 1'b1;
-    end
-
-    // an abort cut turns the record being written into a dropped one
-    if (abort_hit_open && (state_q == ST_TAKE)) begin
-      state_d = ST_DROP;
+    if (cutonly_q && slot_free && !frozen && (state_q != ST_TAKE)) begin
+      alloc_go  = 1'b1;
+      alloc_cut = 1'b1;
+      alloc_aux = 1'b1;
     end
   end
 
@@ -605,9 +591,8 @@ module tq_cabac_in (
   // Cut of the open picture
   // ---------------------------------------------------------------------------
   // A slot released in this cycle is not counted, or the cut would be lost.
-  wire cut_go = fsm_cut || abort_hit_open;
-  wire cut_has_slot = (|(slot_open_q & occupied_after)) || fsm_cut_has_slot ||
-      (abort_hit_open && (state_q == ST_ALLOC) && rec_entry_q);
+  wire cut_go = fsm_cut || (pend_apply && pend_open);
+  wire cut_has_slot = (|(slot_open_q & occupied_after)) || fsm_cut_has_slot;
 
   always @(*) begin
     cut_mask = cut_go ? (slot_open_q & occupied_after) : {TQC_SLOTS{1'b0}};
@@ -620,31 +605,32 @@ module tq_cabac_in (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q          <= ST_HEAD;
-      hdr_last_q       <= 1'b0;
-      beat_q           <= {TQC_BEAT_W{1'b0}};
-      cur_slot_q       <= {TQC_SLOT_W{1'b0}};
-      rec_entry_q      <= 1'b0;
-      rec_last_q       <= 1'b0;
-      open_valid_q     <= 1'b0;
-      open_stream_q    <= {TQC_STREAM_W{1'b0}};
-      open_tag_q       <= {TQC_TAG_W{1'b0}};
-      pic_width_q      <= {TQC_WIDTH_W{1'b0}};
-      pic_height_q     <= {TQC_HEIGHT_W{1'b0}};
-      next_x_q         <= {TQC_MBX_W{1'b0}};
-      next_y_q         <= {TQC_MBY_W{1'b0}};
-      prev_valid_q     <= 1'b0;
-      prev_slot_q      <= {TQC_SLOT_W{1'b0}};
-      slot_open_q      <= {TQC_SLOTS{1'b0}};
-      sl_last_q        <= 1'b0;
-      abort_valid_q    <= {TQC_STREAMS{1'b0}};
-      closed_valid_q   <= {TQC_STREAMS{1'b0}};
-      drop_valid_q     <= 1'b0;
-      drop_stream_q    <= {TQC_STREAM_W{1'b0}};
-      drop_tag_q       <= {TQC_TAG_W{1'b0}};
-      cutonly_q        <= 1'b0;
-      cutonly_stream_q <= {TQC_STREAM_W{1'b0}};
-      cutonly_tag_q    <= {TQC_TAG_W{1'b0}};
+      state_q           <= ST_HEAD;
+      beat_q            <= {TQC_BEAT_W{1'b0}};
+      cur_slot_q        <= {TQC_SLOT_W{1'b0}};
+      rec_entry_q       <= 1'b0;
+      rsv_q             <= 1'b0;
+      rsv_stream_q      <= {TQC_STREAM_W{1'b0}};
+      rsv_tag_q         <= {TQC_TAG_W{1'b0}};
+      open_valid_q      <= 1'b0;
+      open_stream_q     <= {TQC_STREAM_W{1'b0}};
+      open_tag_q        <= {TQC_TAG_W{1'b0}};
+      pic_width_q       <= {TQC_WIDTH_W{1'b0}};
+      pic_height_q      <= {TQC_HEIGHT_W{1'b0}};
+      next_x_q          <= {TQC_MBX_W{1'b0}};
+      next_y_q          <= {TQC_MBY_W{1'b0}};
+      prev_valid_q      <= 1'b0;
+      prev_slot_q       <= {TQC_SLOT_W{1'b0}};
+      slot_open_q       <= {TQC_SLOTS{1'b0}};
+      sl_last_q         <= 1'b0;
+      abort_valid_q     <= {TQC_STREAMS{1'b0}};
+      closed_valid_q    <= {TQC_STREAMS{1'b0}};
+      cut_pend_q        <= 1'b0;
+      cut_pend_stream_q <= {TQC_STREAM_W{1'b0}};
+      cut_pend_tag_q    <= {TQC_TAG_W{1'b0}};
+      cutonly_q         <= 1'b0;
+      cutonly_stream_q  <= {TQC_STREAM_W{1'b0}};
+      cutonly_tag_q     <= {TQC_TAG_W{1'b0}};
       for (s = 0; s < TQC_STREAMS; s = s + 1) begin
         abort_tag_q[s]  <= {TQC_TAG_W{1'b0}};
         closed_tag_q[s] <= {TQC_TAG_W{1'b0}};
@@ -652,29 +638,24 @@ module tq_cabac_in (
     end else begin
       state_q <= state_d;
 
-      // held header
-      if (head_pop && (state_q == ST_HEAD)) begin
-        hdr_last_q <= head_last;
-      end
-
-      // beat count
-      if (state_q != ST_TAKE && state_q != ST_DROP) begin
+      // beat count and the record's slot
+      if (state_q != ST_TAKE) begin
         beat_q <= {{(TQC_BEAT_W - 1) {1'b0}}, 1'b1};
       end else if (head_pop) begin
         beat_q <= beat_q + 1'b1;
       end
+      if (record_go) begin
+        cur_slot_q   <= rsv_need ? slot_tail + 1'b1 : slot_tail;
+        rsv_q        <= rsv_need;
+        rsv_stream_q <= open_stream_q;
+        rsv_tag_q    <= open_tag_q;
+      end
 
-      // record
-      if (bind_go) begin
+      // entry taken by the record
+      if (state_q == ST_HEAD) begin
         rec_entry_q <= 1'b0;
       end else if (bind_end) begin
         rec_entry_q <= (regs_bind_result == TQC_BIND_OK);
-      end else if (state_q == ST_HEAD) begin
-        rec_entry_q <= 1'b0;
-      end
-      if (alloc_live && !alloc_cutonly) begin
-        cur_slot_q <= slot_tail;
-        rec_last_q <= hdr_pic_last;
       end
 
       // picture opens at the bind of its first slice
@@ -688,8 +669,8 @@ module tq_cabac_in (
         next_y_q      <= {TQC_MBY_W{1'b0}};
       end
 
-      // MB taken into a slot
-      if (alloc_live && !alloc_cutonly) begin
+      // MB taken into its slot
+      if (alloc_live && !alloc_aux) begin
         slot_open_q  <= slot_open_q | ({{(TQC_SLOTS - 1) {1'b0}}, 1'b1} << slot_tail);
         prev_valid_q <= 1'b1;
         prev_slot_q  <= slot_tail;
@@ -709,12 +690,21 @@ module tq_cabac_in (
         cutonly_q        <= 1'b1;
         cutonly_stream_q <= open_stream_q;
         cutonly_tag_q    <= open_tag_q;
-      end else if (alloc_cutonly) begin
+      end else if (alloc_aux && !alloc_filler) begin
         cutonly_q <= 1'b0;
       end
 
       if (slice_go) begin
         sl_last_q <= regs_bind_last;
+      end
+
+      // APB abort: the open picture is cut between records
+      if (abort_hit_open) begin
+        cut_pend_q        <= 1'b1;
+        cut_pend_stream_q <= regs_abort_stream;
+        cut_pend_tag_q    <= regs_abort_tag;
+      end else if (pend_apply) begin
+        cut_pend_q <= 1'b0;
       end
 
       // APB abort record, kept until its marker or a new picture of the stream
@@ -732,26 +722,21 @@ module tq_cabac_in (
         abort_valid_q[hdr_stream] <= 1'b0;
       end
 
-      // pictures closed before they start
+      // closed tags: a start clears the stream's, a close or drop sets it
+      if (pic_open_go && !(regs_abort_valid && (regs_abort_stream == hdr_stream))) begin
+        closed_valid_q[hdr_stream] <= 1'b0;
+      end
       if (closed_go) begin
         closed_valid_q[hdr_stream] <= 1'b1;
         closed_tag_q[hdr_stream]   <= hdr_tag;
       end
-
-      if (drop_set) begin
-        drop_valid_q  <= 1'b1;
-        drop_stream_q <= hdr_stream;
-        drop_tag_q    <= hdr_tag;
-      end else if (drop_clear) begin
-        drop_valid_q <= 1'b0;
-      end
     end
   end
 
-  // Header, slice parameters and bind request fields carry no reset: each is
+  // Header, slice parameters and request fields carry no reset: each is
   // loaded before the flag that qualifies it is set.
   always @(posedge clk) begin
-    if (head_pop && (state_q == ST_HEAD)) begin
+    if (record_go) begin
       hdr_q <= head_data[HDR_W-1:0];
     end
     if (slice_go) begin
@@ -770,9 +755,10 @@ module tq_cabac_in (
   // ---------------------------------------------------------------------------
   wire [TQC_ERR_W-1:0] cut_err = cut_go ?
       ({{(TQC_ERR_W - 1) {1'b0}}, 1'b1} << TQC_ERR_PIC_CUT) : {TQC_ERR_W{1'b0}};
-  wire close_any = close_go || (fsm_cut && !close_go);
-  wire [TQC_STREAM_W-1:0] close_stream_any = close_go ? close_stream : open_stream_q;
-  wire [TQC_TAG_W-1:0] close_tag_any = close_go ? close_tag : open_tag_q;
+  wire close_any = close_go || fsm_cut;
+  wire close_open = pic_close_go || !close_go;
+  wire [TQC_STREAM_W-1:0] close_stream_any = close_open ? open_stream_q : close_stream;
+  wire [TQC_TAG_W-1:0] close_tag_any = close_open ? open_tag_q : close_tag;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -791,9 +777,9 @@ module tq_cabac_in (
       end
       in_close_valid <= close_any;
       in_err <= err_d | cut_err;
-      in_top_rd_valid <= alloc_live && !alloc_cutonly;
+      in_top_rd_valid <= record_go;
       in_busy         <= open_valid_q || (slot_count != 3'd0) || cutonly_q ||
-          (state_q == ST_BIND) || (state_q == ST_ALLOC);
+          (state_q == ST_BIND) || (state_q == ST_COMMIT);
     end
   end
 
@@ -808,8 +794,8 @@ module tq_cabac_in (
       in_close_stream <= close_stream_any;
       in_close_tag    <= close_tag_any;
     end
-    if (alloc_live && !alloc_cutonly) begin
-      in_top_rd_slot   <= slot_tail;
+    if (record_go) begin
+      in_top_rd_slot   <= rsv_need ? slot_tail + 1'b1 : slot_tail;
       in_top_rd_column <= hdr_x;
     end
   end

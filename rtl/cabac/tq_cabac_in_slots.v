@@ -8,6 +8,7 @@ module tq_cabac_in_slots (
     // allocation at the tail
     input  wire         alloc_valid,
     input  wire         alloc_cut,
+    input  wire         alloc_complete,
     input  wire [  2:0] alloc_stream,
     input  wire [  3:0] alloc_tag,
     input  wire [  7:0] alloc_x,
@@ -38,8 +39,8 @@ module tq_cabac_in_slots (
     input  wire [  1:0] beat_slot,
     input  wire [  5:0] beat_index,
     input  wire [127:0] beat_data,
-    input  wire         complete_valid,
-    input  wire [  1:0] complete_slot,
+    input  wire [  2:0] beat_type,
+    input  wire [  5:0] beat_cbp,
     // lookahead and cuts
     input  wire         eos_valid,
     input  wire [  1:0] eos_slot,
@@ -107,7 +108,6 @@ module tq_cabac_in_slots (
   wire release_go = se_mb_done && in_mb_valid;
   wire [3:0] release_mask = release_go ? (4'b0001 << head_q) : 4'b0000;
   wire [3:0] alloc_mask = alloc_valid ? (4'b0001 << tail_q) : 4'b0000;
-  wire [3:0] complete_mask = complete_valid ? (4'b0001 << complete_slot) : 4'b0000;
   wire [3:0] eos_mask = eos_valid ? (4'b0001 << eos_slot) : 4'b0000;
   wire [TQC_SLOT_W-1:0] head_next = release_go ? head_q + 1'b1 : head_q;
   wire [3:0] occupied_after = occupied_q & ~release_mask;
@@ -128,7 +128,7 @@ module tq_cabac_in_slots (
       occupied_q <= (occupied_q & ~release_mask) | alloc_mask;
       cut_q       <= (cut_q & ~release_mask & ~alloc_mask) | (cut_mask & occupied_after) |
           (alloc_cut ? alloc_mask : 4'b0000);
-      complete_q <= (complete_q & ~alloc_mask) | complete_mask;
+      complete_q <= (complete_q & ~alloc_mask) | (alloc_complete ? alloc_mask : 4'b0000);
       eos_known_q <= (eos_known_q & ~alloc_mask & ~eos_mask) | eos_mask |
           (alloc_pic_last ? alloc_mask : 4'b0000);
       eos_q       <= (eos_q & ~alloc_mask & ~eos_mask) | (eos_value ? eos_mask : 4'b0000) |
@@ -201,9 +201,8 @@ module tq_cabac_in_slots (
   // Beat decode
   // ---------------------------------------------------------------------------
   // Blocks of two beats: luma DC and luma at beats 5..38, chroma AC at 40..55.
-  // The chroma DC of both components shares beat 39.
-  wire [          2:0] beat_type = type_q[beat_slot];
-  wire [          5:0] beat_cbp = cbp_q[beat_slot];
+  // The chroma DC of both components shares beat 39. Beats arrive before the
+  // slot is allocated, so type and pattern come with them.
   wire                 beat_i16 = (beat_type == TQC_MB_I16X16);
   wire                 beat_body = beat_valid && (beat_index >= TQC_BEAT_LUMA_DC[5:0]);
   wire                 beat_chroma_dc = (beat_index == TQC_BEAT_CHROMA_DC[5:0]);
