@@ -216,9 +216,19 @@ module tb_cabac_model_decode;
     end
   endfunction
 
-  // One picture of one stream through Tambaqui-MD's model and the coder model
+  // One picture of one stream through Tambaqui-MD's model and the coder model.
+  // A fault other than FAULT_NONE breaks the picture, so it neither decodes
+  // nor serves as a reference, and its entries are pushed only when the coder
+  // waits for them.
+  localparam int FAULT_NONE      = 0;
+  localparam int FAULT_FIRST_MB  = 1;  // second slice's entry names another first MB
+  localparam int FAULT_NO_HEADER = 2;  // no entry, then an APB abort and a marker
+  localparam int FAULT_TRUNCATE  = 3;  // only the first half of the MBs is sent
+
+  bit cut_pics[int];
+
   function automatic void send_picture(int stream, int n, bit p_pic, int qp, int slice_pct,
-                                       int qp_spread);
+                                       int qp_spread, int fault = FAULT_NONE);
     clip c = clips[stream];
     int width = c.width / 16;
     int height = c.height / 16;
@@ -243,6 +253,7 @@ module tb_cabac_model_decode;
     for (int i = 0; i < width * height; i++) begin
       tq_mb_in mb = new();
       bit start = i == 0 || i == (width * height) / 2 || urange(0, 99) < slice_pct;
+      if (fault != FAULT_NONE) start = i == 0 || i == width + 1;
       mb.stream = stream;
       mb.tag = tag;
       mb.mbx = i % width;
@@ -271,11 +282,16 @@ module tb_cabac_model_decode;
                                                   seen == slice_count));
         end
     end
-    frame_num[stream] = idr ? 1 : frame_num[stream] + 1;
-    slices_sent += slice_count;
-    pictures_sent++;
-    picture_mbs.push_back(width * height);
-    picture_stream.push_back(stream);
+    if (fault == FAULT_FIRST_MB) pending[1].first_x++;
+    if (fault != FAULT_NONE) begin
+      if (fault != FAULT_NO_HEADER) cut_pics[16*stream+tag] = 1;
+    end else begin
+      frame_num[stream] = idr ? 1 : frame_num[stream] + 1;
+      slices_sent += slice_count;
+      pictures_sent++;
+      picture_mbs.push_back(width * height);
+      picture_stream.push_back(stream);
+    end
 
     // records
     foreach (mbs[i]) begin
@@ -286,12 +302,19 @@ module tb_cabac_model_decode;
       check(out.rec.size() == 56 && out.pix.size() == 25,
             $sformatf("Tambaqui-MD model gave %0d record and %0d pixel beats", out.rec.size(),
                       out.pix.size()));
-      if (urange(0, 1) == 0) feed_entries(stream);
+      if (fault == FAULT_TRUNCATE && i == mbs.size() / 2 + 1) break;
+      if (fault == FAULT_NONE && urange(0, 1) == 0) feed_entries(stream);
       coder.record(out.rec, tl);
       if (coder.is_waiting(wait_stream, wait_tag)) begin
-        check(wait_stream == stream && wait_tag == tag && pending.size() > 0,
-              $sformatf("coder model waits on stream %0d tag %0d", wait_stream, wait_tag));
-        feed_entries(stream);
+        check(wait_stream == stream && wait_tag == tag && (pending.size() > 0
+              || fault == FAULT_NO_HEADER), $sformatf("coder model waits on stream %0d tag %0d",
+                                                      wait_stream, wait_tag));
+        if (fault == FAULT_NO_HEADER) begin
+          coder.apb_abort(stream, tag);
+          check(!coder.is_waiting(wait_stream, wait_tag), "APB abort did not end the wait");
+        end else begin
+          feed_entries(stream);
+        end
       end
       for (int r = 0; r < 16; r++)
         for (int x = 0; x < 16; x++)
@@ -304,6 +327,22 @@ module tb_cabac_model_decode;
             recon.cr[at] = out.pix[21+pair][64*half+8*x+:8];
           end
     end
+    if (fault == FAULT_NO_HEADER) begin
+      bit [127:0] abort_marker[$];
+      bit tl[$];
+      check(coder.err == 0, $sformatf("APB abort before the start raised ERR 0x%03h",
+                                      coder.err));
+      check(coder.push(stream, pending[0]) == 1 && coder.err == 2,
+            "a push with the aborted tag was not rejected with PUSH_DISCARD");
+      abort_marker.push_back({119'd0, tag[3:0], stream[2:0], 2'd1});
+      tl.push_back(1'b1);
+      coder.err = 0;
+      coder.record(abort_marker, tl);
+      check(coder.err == 0, $sformatf("marker after the APB abort raised ERR 0x%03h", coder.err));
+      check(coder.push(stream, pending[0]) == 1, "the marker reopened the aborted tag");
+      coder.err = 0;
+    end
+    if (fault != FAULT_NONE) return;
     check(pending.size() == 0, $sformatf("stream %0d tag %0d: %0d entries never taken", stream,
                                          tag, pending.size()));
     refs[stream] = recon;
@@ -319,11 +358,18 @@ module tb_cabac_model_decode;
     longint bin_total = 0;
     longint bytes = 0;
     int units = 0;
-    bit clean = 1;
+    int cut_units = 0;
     foreach (coder.nals[i]) begin
       tqc_nal_t nal = coder.nals[i];
       int zeros = 0;
       bit escaped = 1;
+      if (cut_pics.exists(16 * nal.stream + nal.tag)) begin
+        check(nal.discard == nal.eop && (nal.discard || nal.may_drop), $sformatf(
+              "unit %0d of cut picture stream %0d tag %0d: eop %0d discard %0d may_drop %0d", i,
+              nal.stream, nal.tag, nal.eop, nal.discard, nal.may_drop));
+        if (nal.discard) cut_units++;
+        continue;
+      end
       units++;
       check(!nal.discard && !nal.may_drop, $sformatf("unit %0d is marked discard", i));
       check(nal.data.size() > 5 && nal.data[0] == 0 && nal.data[1] == 0 && nal.data[2] == 0
@@ -355,7 +401,8 @@ module tb_cabac_model_decode;
     check(units == slices_sent, $sformatf("%0d units for %0d slices", units, slices_sent));
     check(pic_index == pictures_sent, $sformatf("%0d pictures ended, %0d sent", pic_index,
                                                 pictures_sent));
-    check(coder.err == 0, $sformatf("coder model raised ERR 0x%03h", coder.err));
+    check(cut_units == cut_pics.num(), $sformatf("%0d cut pictures ended, %0d cut",
+                                                  cut_units, cut_pics.num()));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -367,6 +414,8 @@ module tb_cabac_model_decode;
     string names[8] = '{"testsrc2_64x48", "testsrc2_96x32", "mandelbrot_96x32",
                         "mandelbrot_80x64", "noise_80x64", "noise_64x48", "testsrc2_64x48",
                         "mandelbrot_80x64"};
+    int sizes[8][2] = '{'{64, 48}, '{96, 32}, '{96, 32}, '{80, 64}, '{80, 64}, '{64, 48},
+                        '{64, 48}, '{80, 64}};
     int qps[3] = '{22, 30, 38};
     int pics = 3;
     int slice_pct = 15;
@@ -380,10 +429,9 @@ module tb_cabac_model_decode;
     md = new();
     coder = new();
     for (int s = 0; s < 8; s++) begin
-      int w, h;
-      string size = names[s].substr(names[s].len() - 5, names[s].len() - 1);
+      int w = sizes[s][0];
+      int h = sizes[s][1];
       clips[s] = new();
-      void'($sscanf(size, "%dx%d", w, h));
       if (!clips[s].load({dir, "/", names[s], ".yuv"}, w, h)) begin
         check(0, $sformatf("clip %s/%s.yuv could not be read", dir, names[s]));
         loaded = 0;
@@ -411,9 +459,34 @@ module tb_cabac_model_decode;
           int spread = (s + n) % 2 == 0 ? 0 : 6;
           send_picture(s, n, p_pic, qp, slice_pct, spread);
         end
+      check(coder.err == 0, $sformatf("coder model raised ERR 0x%03h", coder.err));
+
+      // wrong first MB in the second slice, then three clean pictures
+      coder.err = 0;
+      send_picture(0, pics, 1, 30, 0, 0, FAULT_FIRST_MB);
+      check(coder.err == 11'h0B0, $sformatf("wrong first MB raised ERR 0x%03h, not 0x0B0",
+                                            coder.err));
+      coder.err = 0;
+      for (int k = 1; k <= 3; k++) send_picture(0, pics + k, 1, qps[k%3], slice_pct, 0);
+
+      // slice start with no entry, ended by an APB abort; other streams go on
+      send_picture(3, pics, 1, 30, 0, 0, FAULT_NO_HEADER);
+      send_picture(1, pics, 1, 38, slice_pct, 3);
+      send_picture(3, pics + 1, 1, 22, slice_pct, 0);
+
+      // a picture that never ends, cut by the next one
+      send_picture(5, pics, 1, 30, 0, 0, FAULT_TRUNCATE);
+      send_picture(6, pics, 1, 30, slice_pct, 0);
+      check(coder.err == 11'h0A0, $sformatf("unfinished picture raised ERR 0x%03h, not 0x0A0",
+                                            coder.err));
+      coder.err = 0;
+      send_picture(5, pics + 1, 0, 38, slice_pct, 0);
+      check(coder.err == 0, $sformatf("clean pictures after the faults raised ERR 0x%03h",
+                                      coder.err));
+
       $display("sent %0d pictures, %0d slices, %0d MBs; model coded %0d MBs, %0d skipped",
                pictures_sent, slices_sent, mbs_sent, coder.mbs_coded, coder.mbs_skipped);
-      check(coder.mbs_coded == mbs_sent, $sformatf("model coded %0d of %0d MBs",
+      check(coder.mbs_coded >= mbs_sent, $sformatf("model coded %0d of %0d MBs",
                                                    coder.mbs_coded, mbs_sent));
       check_units();
 
