@@ -422,3 +422,75 @@ column - 1) not before the slice's first MB in raster order, and B a row above
 ``coded_block_flag`` term of an intra MB as 1 and every other term as 0,
 which also keeps the store's entries of older pictures and slices out of the
 context.
+
+11 Syntax sequencer
+===================
+
+The sequencer is a slot controller (``tq_cabac_se``) with two bin engines:
+``tq_cabac_se_mb`` for the MB-level elements and ``end_of_slice_flag``, and
+``tq_cabac_se_res`` for the residual blocks. The engine that holds the
+current element writes one bin a cycle into a four-entry token queue, whose
+head entry drives ``se_tok_*`` from flops. An engine fires only while the
+last queue entry is free, so backpressure from the arithmetic coder stops
+both engines without loss. SLICE and CUT tokens go through the same queue,
+which keeps them in order with the bins. Bypass bins carry ctxIdx 0.
+
+Table 8 gives the states of the slot controller.
+
+Table 8. Slot controller states.
+
+======== ======================================================================
+State    Work
+======== ======================================================================
+S_IDLE   waits for ``in_mb_valid``; a cut slot queues its CUT (if any) and
+         goes to S_DONE; a slot to code queues SLICE when it starts a slice,
+         raises ``se_mb_start`` and starts the record reads
+S_WAIT   waits for ``nbr_ctx_valid``, which starts the MB engine
+S_CODE   bins of the MB until ``end_of_slice_flag`` is generated
+S_ABORT  ``in_mb_cut`` rose in S_WAIT or S_CODE: both engines are cleared
+         at once, and the CUT is queued once no read is in flight
+S_DONE   ``se_mb_done`` is high; the next slot is examined one cycle later
+======== ======================================================================
+
+A CUT closes the picture when its slot is the first cut slot of that picture
+to arrive, which the controller tracks by the stream and tag of the last cut
+slot (any coded slot clears it), and always for a cut that stops an MB being
+coded. It releases the entry when the slot starts a slice and no SLICE was
+sent for it.
+
+Between the ``end_of_slice_flag`` bin of one MB and the first bin of the
+next, at most seven cycles pass when the next slot is presented the cycle
+after ``se_mb_done`` and the neighbor unit answers within its four cycles.
+Inside an MB, elements and blocks follow each other with no idle cycle.
+
+The MB engine steps through the elements with a bin counter, a block counter
+for the intra modes and a component counter for the MVDs. At ``se_mb_start``
+it registers each MVD component's sign, zero flag and magnitude minus one,
+and one cycle later its magnitude saturated to 6 bits and the position of
+its top bit, which give the UEG3 prefix, the Exp-Golomb suffix and the inner
+absMvdComp terms. The mapped ``mb_qp_delta`` is registered at the same time.
+The carried QP and the previous delta's nonzero flag are updated when the
+``end_of_slice_flag`` bin is generated.
+
+The residual engine has three parts that run decoupled:
+
+- Reads walk the blocks whose ``in_mb_cbf`` is set, in coding order, from
+  ``se_mb_start`` on. Each block's upper beat (positions 8 to 15) is read
+  first and a beat whose half of the significance mask is empty is skipped,
+  so an MB takes at most 52 reads. A read is asked only while fewer than
+  four beats are outstanding or queued.
+- Returned beats enter a four-entry beat queue. Each cycle the top remaining
+  lane of the head beat is taken, so levels leave in reverse scan order, one
+  a cycle. Two stages form the magnitude and sign, then the prefix length,
+  the suffix flag, the Exp-Golomb value and its top bit, into an
+  eight-entry level queue.
+- The emitter codes ``coded_block_flag``, the map, then per level the
+  prefix, suffix and sign. The next block's mask, last position, category
+  and ``coded_block_flag`` context are loaded one block ahead, when the
+  current block's ``coded_block_flag`` is coded, so a block change costs no
+  cycle.
+
+The emitter waits in the level prefix when the level queue is empty. With
+the reads started at ``se_mb_start`` this did not happen at full speed in
+the unit testbench (``tb_cabac_se_res``). A cut clears the read state, both
+queues and the emitter, and the returning read of the cleared MB is dropped.
