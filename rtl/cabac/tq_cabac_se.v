@@ -153,8 +153,7 @@ module tq_cabac_se (
       tq_valid <= {TOKQ_DEPTH{1'b0}};
     end else begin
       for (i = 0; i < TOKQ_DEPTH; i = i + 1) begin
-        tq_valid[i] <= tq_valid_sh[i] ||
-            (tq_push && ((i == 0) ? 1'b1 : tq_valid_sh[i-1]));
+        tq_valid[i] <= tq_valid_sh[i] || (tq_push && ((i == 0) ? 1'b1 : tq_valid_sh[i-1]));
       end
     end
   end

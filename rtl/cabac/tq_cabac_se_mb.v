@@ -279,8 +279,7 @@ module tq_cabac_se_mb (
   wire [TQC_AMVD_W:0] mvd_sum = {1'b0, mvd_nbr_a} + {1'b0, mvd_nbr_b};
   wire [1:0] mvd_inc0 = (mvd_sum < 7'd3) ? 2'd0 : ((mvd_sum > 7'd32) ? 2'd2 : 2'd1);
   wire [8:0] mvd_base = cn_y ? 9'd47 : 9'd40;
-  wire [2:0] mvd_inc = (k_q == 6'd0) ? {1'b0, mvd_inc0} :
-      (k_q > 6'd3) ? 3'd6 : (k_q[2:0] + 3'd2);
+  wire [2:0] mvd_inc = (k_q == 6'd0) ? {1'b0, mvd_inc0} : (k_q > 6'd3) ? 3'd6 : (k_q[2:0] + 3'd2);
   wire mvd_pre_end = cn_zero || (cn_big ? (k_q == 6'd8) : (k_q[3:0] == cn_w[3:0] + 4'd1));
 
   // mb_type bins, I and P tables of the standard

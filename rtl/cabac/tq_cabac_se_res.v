@@ -155,19 +155,17 @@ module tq_cabac_se_res (
 
   // coded_block_flag ctxIdxInc, condTermFlagA + 2 x condTermFlagB
   always @(*) begin
-    blk_inc[2*TQC_BLK_LUMA_DC+:2] = {
-      nbr_cbf_b[TQC_NCBF_LUMA_DC], nbr_cbf_a[TQC_NCBF_LUMA_DC]
-    };
-    blk_inc[2*TQC_BLK_CB_DC+:2] = {nbr_cbf_b[TQC_NCBF_CB_DC], nbr_cbf_a[TQC_NCBF_CB_DC]};
-    blk_inc[2*TQC_BLK_CR_DC+:2] = {nbr_cbf_b[TQC_NCBF_CR_DC], nbr_cbf_a[TQC_NCBF_CR_DC]};
+    blk_inc[2*TQC_BLK_LUMA_DC+:2] = {nbr_cbf_b[TQC_NCBF_LUMA_DC], nbr_cbf_a[TQC_NCBF_LUMA_DC]};
+    blk_inc[2*TQC_BLK_CB_DC+:2]   = {nbr_cbf_b[TQC_NCBF_CB_DC], nbr_cbf_a[TQC_NCBF_CB_DC]};
+    blk_inc[2*TQC_BLK_CR_DC+:2]   = {nbr_cbf_b[TQC_NCBF_CR_DC], nbr_cbf_a[TQC_NCBF_CR_DC]};
 
     // luma, blkIdx bits are {y1, x1, y0, x0}
     for (b = 0; b < 16; b = b + 1) begin
       luma = b[3:0];
-      cx = {luma[2], luma[0]};
-      cy = {luma[3], luma[1]};
-      xm = cx - 2'd1;
-      ym = cy - 2'd1;
+      cx   = {luma[2], luma[0]};
+      cy   = {luma[3], luma[1]};
+      xm   = cx - 2'd1;
+      ym   = cy - 2'd1;
       if (cx == 2'd0) begin
         cond_a = nbr_cbf_a[TQC_NCBF_LUMA+{30'd0, cy}];
       end else begin
@@ -186,12 +184,12 @@ module tq_cabac_se_res (
       cbase = (k == 0) ? TQC_BLK_CB_AC : TQC_BLK_CR_AC;
       for (b = 0; b < 4; b = b + 1) begin
         if (b[0] == 1'b0) begin
-          cond_a = nbr_cbf_a[((k == 0) ? TQC_NCBF_CB_AC : TQC_NCBF_CR_AC)+b/2];
+          cond_a = nbr_cbf_a[((k==0)?TQC_NCBF_CB_AC : TQC_NCBF_CR_AC)+b/2];
         end else begin
           cond_a = mb_cbf[cbase+b-1];
         end
         if (b[1] == 1'b0) begin
-          cond_b = nbr_cbf_b[((k == 0) ? TQC_NCBF_CB_AC : TQC_NCBF_CR_AC)+b%2];
+          cond_b = nbr_cbf_b[((k==0)?TQC_NCBF_CB_AC : TQC_NCBF_CR_AC)+b%2];
         end else begin
           cond_b = mb_cbf[cbase+b-2];
         end
@@ -500,29 +498,29 @@ module tq_cabac_se_res (
   always @(*) begin
     case (cur_cat_q)
       3'd0: begin
-        sig_base = CTX_SIG;
+        sig_base  = CTX_SIG;
         last_base = CTX_LAST;
-        abs_base = CTX_ABS;
+        abs_base  = CTX_ABS;
       end
       3'd1: begin
-        sig_base = CTX_SIG + 9'd15;
+        sig_base  = CTX_SIG + 9'd15;
         last_base = CTX_LAST + 9'd15;
-        abs_base = CTX_ABS + 9'd10;
+        abs_base  = CTX_ABS + 9'd10;
       end
       3'd2: begin
-        sig_base = CTX_SIG + 9'd29;
+        sig_base  = CTX_SIG + 9'd29;
         last_base = CTX_LAST + 9'd29;
-        abs_base = CTX_ABS + 9'd20;
+        abs_base  = CTX_ABS + 9'd20;
       end
       3'd3: begin
-        sig_base = CTX_SIG + 9'd44;
+        sig_base  = CTX_SIG + 9'd44;
         last_base = CTX_LAST + 9'd44;
-        abs_base = CTX_ABS + 9'd30;
+        abs_base  = CTX_ABS + 9'd30;
       end
       default: begin
-        sig_base = CTX_SIG + 9'd47;
+        sig_base  = CTX_SIG + 9'd47;
         last_base = CTX_LAST + 9'd47;
-        abs_base = CTX_ABS + 9'd39;
+        abs_base  = CTX_ABS + 9'd39;
       end
     endcase
   end

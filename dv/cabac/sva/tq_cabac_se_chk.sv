@@ -72,13 +72,15 @@ module tq_cabac_se_chk (
   endfunction
 
   a_mb_ctx :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mb_fire |-> mb_ok(mb_elem, mb_mode, mb_ctx, in_mb_slice_type))
+  assert property (@(posedge clk) disable iff (!rst_n) mb_fire |-> mb_ok(
+      mb_elem, mb_mode, mb_ctx, in_mb_slice_type
+  ))
   else $error("MB element %0d coded with mode %0d ctxIdx %0d", mb_elem, mb_mode, mb_ctx);
 
   a_res_ctx :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      res_fire |-> res_ok(res_phase, res_mode, res_ctx))
+  assert property (@(posedge clk) disable iff (!rst_n) res_fire |-> res_ok(
+      res_phase, res_mode, res_ctx
+  ))
   else $error("residual phase %0d coded with mode %0d ctxIdx %0d", res_phase, res_mode, res_ctx);
 
   a_one_source :
@@ -90,8 +92,11 @@ module tq_cabac_se_chk (
   // ---------------------------------------------------------------------------
   a_tok_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      se_tok_valid && !ae_se_ready |=> se_tok_valid && $stable(se_tok_kind) &&
-      $stable(se_tok_data))
+      se_tok_valid && !ae_se_ready |=> se_tok_valid && $stable(
+      se_tok_kind
+  ) && $stable(
+      se_tok_data
+  ))
   else $error("token changed or dropped while waiting");
 
   a_tok_kind :
@@ -159,8 +164,9 @@ module tq_cabac_se_chk (
   else $error("se_mb_done longer than a cycle");
 
   a_done_after_reads :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      se_mb_done |-> !se_rd_valid && !$past(se_rd_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) se_mb_done |-> !se_rd_valid && !$past(
+      se_rd_valid
+  ))
   else $error("se_mb_done before the last read returned");
 
   a_start_once :
@@ -168,14 +174,17 @@ module tq_cabac_se_chk (
   else $error("second se_mb_start for one slot");
 
   a_start_not_cut :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      se_mb_start |-> $past(in_mb_valid && !in_mb_cut))
+  assert property (@(posedge clk) disable iff (!rst_n) se_mb_start |-> $past(
+      in_mb_valid && !in_mb_cut
+  ))
   else $error("se_mb_start for a cut slot");
 
   // The record input gives coded_block_flag only for a block with a level.
   a_cbf_has_sig :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_mb_valid && !in_mb_cut |-> (in_mb_cbf & ~sig_any(in_mb_sig)) == 27'd0)
+      in_mb_valid && !in_mb_cut |-> (in_mb_cbf & ~sig_any(
+      in_mb_sig
+  )) == 27'd0)
   else $error("coded_block_flag set on a block with no significant level");
 
   function automatic logic [26:0] sig_any(logic [431:0] sig);

@@ -17,46 +17,46 @@ module tb_cabac_se;
   // ---------------------------------------------------------------------------
   // DUT ports
   // ---------------------------------------------------------------------------
-  logic           in_mb_valid = 1'b0;
-  logic [    1:0] in_mb_slot = '0;
-  logic           in_mb_cut = 1'b0;
-  logic [    2:0] in_mb_stream = '0;
-  logic [    3:0] in_mb_tag = '0;
-  logic [    2:0] in_mb_type = '0;
-  logic [    5:0] in_mb_qp = '0;
-  logic [    5:0] in_mb_cbp = '0;
-  logic [    1:0] in_mb_chroma_mode = '0;
-  logic [    1:0] in_mb_i16_mode = '0;
-  logic [   15:0] in_mb_mpm = '0;
-  logic [   47:0] in_mb_rem = '0;
-  logic [  119:0] in_mb_mvd = '0;
-  logic           in_mb_slice_first = 1'b0;
-  logic           in_mb_pic_first = 1'b0;
-  logic           in_mb_pic_last = 1'b0;
-  logic           in_mb_eos = 1'b0;
-  logic [    4:0] in_mb_entry = '0;
-  logic [   10:0] in_mb_hdr_bits = '0;
-  logic           in_mb_slice_type = 1'b0;
-  logic [    5:0] in_mb_slice_qp = '0;
-  logic [    1:0] in_mb_init_idc = '0;
-  logic [    8:0] in_mb_width = '0;
-  logic [    7:0] in_mb_height = '0;
-  logic [  431:0] in_mb_sig = '0;
-  logic [  107:0] in_mb_lastpos = '0;
-  logic [   26:0] in_mb_cbf = '0;
-  logic           se_mb_done;
-  logic           se_rd_valid;
-  logic [    1:0] se_rd_slot;
-  logic [    5:0] se_rd_beat;
-  logic [  127:0] in_rd_data;
-  logic           se_mb_start;
-  logic           nbr_ctx_valid = 1'b0;
-  logic           nbr_skip = 1'b0;
-  logic [   10:0] nbr_cbf = '0;
-  logic           se_tok_valid;
-  logic [    1:0] se_tok_kind;
-  logic [   49:0] se_tok_data;
-  logic           ae_se_ready = 1'b0;
+  logic         in_mb_valid = 1'b0;
+  logic [  1:0] in_mb_slot = '0;
+  logic         in_mb_cut = 1'b0;
+  logic [  2:0] in_mb_stream = '0;
+  logic [  3:0] in_mb_tag = '0;
+  logic [  2:0] in_mb_type = '0;
+  logic [  5:0] in_mb_qp = '0;
+  logic [  5:0] in_mb_cbp = '0;
+  logic [  1:0] in_mb_chroma_mode = '0;
+  logic [  1:0] in_mb_i16_mode = '0;
+  logic [ 15:0] in_mb_mpm = '0;
+  logic [ 47:0] in_mb_rem = '0;
+  logic [119:0] in_mb_mvd = '0;
+  logic         in_mb_slice_first = 1'b0;
+  logic         in_mb_pic_first = 1'b0;
+  logic         in_mb_pic_last = 1'b0;
+  logic         in_mb_eos = 1'b0;
+  logic [  4:0] in_mb_entry = '0;
+  logic [ 10:0] in_mb_hdr_bits = '0;
+  logic         in_mb_slice_type = 1'b0;
+  logic [  5:0] in_mb_slice_qp = '0;
+  logic [  1:0] in_mb_init_idc = '0;
+  logic [  8:0] in_mb_width = '0;
+  logic [  7:0] in_mb_height = '0;
+  logic [431:0] in_mb_sig = '0;
+  logic [107:0] in_mb_lastpos = '0;
+  logic [ 26:0] in_mb_cbf = '0;
+  logic         se_mb_done;
+  logic         se_rd_valid;
+  logic [  1:0] se_rd_slot;
+  logic [  5:0] se_rd_beat;
+  logic [127:0] in_rd_data;
+  logic         se_mb_start;
+  logic         nbr_ctx_valid = 1'b0;
+  logic         nbr_skip = 1'b0;
+  logic [ 10:0] nbr_cbf = '0;
+  logic         se_tok_valid;
+  logic [  1:0] se_tok_kind;
+  logic [ 49:0] se_tok_data;
+  logic         ae_se_ready = 1'b0;
 
   tq_cabac_se dut (
       .clk              (clk),
@@ -137,14 +137,14 @@ module tb_cabac_se;
   // ---------------------------------------------------------------------------
   // Token collection
   // ---------------------------------------------------------------------------
-  int        passed = 0;
-  int        failed = 0;
-  int        busy_cycles;
-  int        bin_count;
-  tqc_bin_t  got[$];
-  logic [1:0] kinds[$];
-  logic [49:0] datas[$];
-  bit        backpressure;
+  int              passed = 0;
+  int              failed = 0;
+  int              busy_cycles;
+  int              bin_count;
+  tqc_bin_t        got          [$];
+  logic     [ 1:0] kinds        [$];
+  logic     [49:0] datas        [$];
+  bit              backpressure;
 
   always @(posedge clk) begin
     if (rst_n && se_tok_valid && ae_se_ready) begin
@@ -152,9 +152,9 @@ module tb_cabac_se;
       datas.push_back(se_tok_data);
       if (se_tok_kind == 2'd0) begin
         tqc_bin_t b;
-        b.val = se_tok_data[0];
+        b.val  = se_tok_data[0];
         b.mode = se_tok_data[2:1];
-        b.ctx = se_tok_data[11:3];
+        b.ctx  = se_tok_data[11:3];
         got.push_back(b);
       end
     end
@@ -167,15 +167,21 @@ module tb_cabac_se;
   // ---------------------------------------------------------------------------
   function automatic int pick_level();
     int r = $urandom_range(0, 99);
-    int mag = (r < 50) ? 1 : (r < 80) ? $urandom_range(2, 16) : (r < 95) ? $urandom_range(17, 3000)
-        : 32767;
+    int mag = (r < 50) ? 1 : (r < 80) ? $urandom_range(
+        2, 16
+    ) : (r < 95) ? $urandom_range(
+        17, 3000
+    ) : 32767;
     return $urandom_range(0, 1) ? -mag : mag;
   endfunction
 
   function automatic int pick_mvd();
     int r = $urandom_range(0, 9);
-    int mag = (r < 3) ? 0 : (r < 6) ? $urandom_range(1, 10) : (r < 9) ? $urandom_range(11, 600)
-        : 16383;
+    int mag = (r < 3) ? 0 : (r < 6) ? $urandom_range(
+        1, 10
+    ) : (r < 9) ? $urandom_range(
+        11, 600
+    ) : 16383;
     if ($urandom_range(0, 1)) return (mag == 16383 && $urandom_range(0, 1)) ? -16384 : -mag;
     return mag;
   endfunction
@@ -266,7 +272,7 @@ module tb_cabac_se;
         covered = i16;
       end else if (b <= 16) begin
         for (int k = 0; k < 16; k++) vals[k] = r.luma[b-1][k];
-        first = i16 ? 1 : 0;
+        first   = i16 ? 1 : 0;
         covered = (luma >> ((b - 1) / 4)) & 1;
       end else if (b <= 18) begin
         for (int k = 0; k < 4; k++) vals[k] = r.chroma_dc[b-17][k];
@@ -274,7 +280,7 @@ module tb_cabac_se;
         covered = chroma != 0;
       end else begin
         for (int k = 0; k < 16; k++) vals[k] = r.chroma_ac[(b-19)/4][(b-19)%4][k];
-        first = 1;
+        first   = 1;
         covered = chroma == 2;
       end
       for (int k = first; k < n; k++) begin
@@ -356,11 +362,11 @@ module tb_cabac_se;
         end
       end
       if (!ok) begin
-        $display("type %0d cbp %0h p %0d: %0d bins expected, %0d seen", r.mb_type, r.cbp,
-                 p_slice, pic.mb_bins.size(), got.size());
+        $display("type %0d cbp %0h p %0d: %0d bins expected, %0d seen", r.mb_type, r.cbp, p_slice,
+                 pic.mb_bins.size(), got.size());
       end else if (datas[datas.size()-1][12] != in_mb_pic_last) begin
-        $display("picture-end mark %0d on the last bin, expected %0d",
-                 datas[datas.size()-1][12], in_mb_pic_last);
+        $display("picture-end mark %0d on the last bin, expected %0d", datas[datas.size()-1][12],
+                 in_mb_pic_last);
         ok = 1'b0;
       end
     end else if (mode == 1) begin

@@ -16,29 +16,29 @@ module tb_cabac_se_res;
   logic rst_n = 1'b0;
   always #1 clk = ~clk;
 
-  logic           res_clear = 1'b0;
-  logic           res_arm = 1'b0;
-  logic           res_prime = 1'b0;
-  logic           res_go = 1'b0;
-  logic           res_adv = 1'b0;
-  logic [    1:0] mb_slot = '0;
-  logic           mb_i16 = 1'b0;
-  logic [    5:0] mb_cbp = '0;
-  logic [  431:0] mb_sig = '0;
-  logic [  107:0] mb_lastpos = '0;
-  logic [   26:0] mb_cbf = '0;
-  logic [   10:0] nbr_cbf_a = '0;
-  logic [   10:0] nbr_cbf_b = '0;
-  logic [  127:0] rd_data;
-  logic           res_rd_valid;
-  logic [    1:0] res_rd_slot;
-  logic [    5:0] res_rd_beat;
-  logic           res_rd_busy;
-  logic           res_bin_valid;
-  logic           res_bin_val;
-  logic [    1:0] res_bin_mode;
-  logic [    8:0] res_bin_ctx;
-  logic           res_bin_last;
+  logic         res_clear = 1'b0;
+  logic         res_arm = 1'b0;
+  logic         res_prime = 1'b0;
+  logic         res_go = 1'b0;
+  logic         res_adv = 1'b0;
+  logic [  1:0] mb_slot = '0;
+  logic         mb_i16 = 1'b0;
+  logic [  5:0] mb_cbp = '0;
+  logic [431:0] mb_sig = '0;
+  logic [107:0] mb_lastpos = '0;
+  logic [ 26:0] mb_cbf = '0;
+  logic [ 10:0] nbr_cbf_a = '0;
+  logic [ 10:0] nbr_cbf_b = '0;
+  logic [127:0] rd_data;
+  logic         res_rd_valid;
+  logic [  1:0] res_rd_slot;
+  logic [  5:0] res_rd_beat;
+  logic         res_rd_busy;
+  logic         res_bin_valid;
+  logic         res_bin_val;
+  logic [  1:0] res_bin_mode;
+  logic [  8:0] res_bin_ctx;
+  logic         res_bin_last;
 
   tq_cabac_se_res dut (
       .clk          (clk),
@@ -78,17 +78,17 @@ module tb_cabac_se_res;
   // ---------------------------------------------------------------------------
   // Stimulus state of one MB
   // ---------------------------------------------------------------------------
-  int        level[NBLK][16];  // record order: zigzag position, chroma DC c0..c3
-  bit        present[NBLK];
-  bit        coded[NBLK];
+  int level[NBLK][16];  // record order: zigzag position, chroma DC c0..c3
+  bit present[NBLK];
+  bit coded[NBLK];
   bit [63:0] allowed_reads;  // beats of the armed slot that may be read
-  int        passed = 0;
-  int        failed = 0;
-  int        bubbles = 0;
-  int        reads = 0;
-  int        bad_reads = 0;
-  bit        full_speed;
-  bit        counting;
+  int passed = 0;
+  int failed = 0;
+  int bubbles = 0;
+  int reads = 0;
+  int bad_reads = 0;
+  bit full_speed;
+  bit counting;
 
   function automatic int blk_cat(int b);
     if (b == 0) return 0;
@@ -158,10 +158,10 @@ module tb_cabac_se_res;
     if (b <= 16) begin
       int x, y, idx;
       idx = b - 1;
-      x = 2 * ((idx >> 2) & 1) + (idx & 1);
-      y = 2 * ((idx >> 3) & 1) + ((idx >> 1) & 1);
-      a = (x == 0) ? nbr_cbf_a[1+y] : coded[1+luma_idx(x-1, y)];
-      t = (y == 0) ? nbr_cbf_b[1+x] : coded[1+luma_idx(x, y-1)];
+      x   = 2 * ((idx >> 2) & 1) + (idx & 1);
+      y   = 2 * ((idx >> 3) & 1) + ((idx >> 1) & 1);
+      a   = (x == 0) ? nbr_cbf_a[1+y] : coded[1+luma_idx(x-1, y)];
+      t   = (y == 0) ? nbr_cbf_b[1+x] : coded[1+luma_idx(x, y-1)];
       return a + 2 * t;
     end else begin
       int comp, kx, ky, base, nb;
@@ -179,9 +179,9 @@ module tb_cabac_se_res;
   task automatic build_mb();
     int chroma;
     mb_slot = $urandom_range(0, 3);
-    mb_i16 = $urandom_range(0, 2) == 0;
-    chroma = $urandom_range(0, 2);
-    mb_cbp = {chroma[1:0], 4'($urandom_range(0, 15))};
+    mb_i16  = $urandom_range(0, 2) == 0;
+    chroma  = $urandom_range(0, 2);
+    mb_cbp  = {chroma[1:0], 4'($urandom_range(0, 15))};
     if (mb_i16 && mb_cbp[3:0] != 0) mb_cbp[3:0] = 4'hf;
     if (!mb_i16 && mb_cbp == 0) mb_cbp[$urandom_range(0, 3)] = 1'b1;
     nbr_cbf_a = 11'($urandom());
@@ -200,7 +200,8 @@ module tb_cabac_se_res;
     for (int p = 0; p < 16; p++) begin
       rbuf[64*mb_slot+5+p/8][16*(p%8)+:16] = 16'(level[0][p]);
       for (int b = 1; b <= 16; b++) rbuf[64*mb_slot+7+2*(b-1)+p/8][16*(p%8)+:16] = 16'(level[b][p]);
-      for (int b = 19; b <= 26; b++) rbuf[64*mb_slot+40+2*(b-19)+p/8][16*(p%8)+:16] = 16'(level[b][p]);
+      for (int b = 19; b <= 26; b++)
+      rbuf[64*mb_slot+40+2*(b-19)+p/8][16*(p%8)+:16] = 16'(level[b][p]);
     end
     for (int p = 0; p < 4; p++) begin
       rbuf[64*mb_slot+39][16*p+:16]    = 16'(level[17][p]);
@@ -258,9 +259,9 @@ module tb_cabac_se_res;
   always @(posedge clk) begin
     if (rst_n && res_bin_valid && res_adv) begin
       tqc_bin_t bin;
-      bin.val = res_bin_val;
+      bin.val  = res_bin_val;
       bin.mode = res_bin_mode;
-      bin.ctx = res_bin_ctx;
+      bin.ctx  = res_bin_ctx;
       got.push_back(bin);
       if (res_bin_last) got_last = 1'b1;
     end
@@ -287,14 +288,14 @@ module tb_cabac_se_res;
     build_mb();
     expected_bins(exp);
     got.delete();
-    got_last = 1'b0;
+    got_last   = 1'b0;
     full_speed = $urandom_range(0, 1);
 
     @(negedge clk);
-    res_arm = 1'b1;
+    res_arm  = 1'b1;
     counting = 1'b1;
     @(negedge clk);
-    res_arm = 1'b0;
+    res_arm   = 1'b0;
     res_prime = 1'b1;
     @(negedge clk);
     res_prime = 1'b0;
