@@ -235,6 +235,8 @@ module tq_cabac_se_mb (
   wire [MVD_W-1:0] cn_w = mvd_w_q[MVD_W*cn_q+:MVD_W];
   wire [3:0] cn_msb = mvd_msb_q[4*cn_q+:4];
   wire cn_big = cn_w > 14'd7;
+  wire [15:0] cn_w_pad = {2'd0, cn_w};
+  wire [63:0] rem_pad = {16'd0, mb_rem};
 
   // absMvdComp of neighbors A and B of the current partition
   reg [TQC_AMVD_W-1:0] mvd_nbr_a;
@@ -402,7 +404,7 @@ module tq_cabac_se_mb (
         mb_bin_ctx = 9'd68;
       end
       E_REM: begin
-        mb_bin_val = mb_rem[{blk_q, 2'd0}-{2'd0, blk_q}+{4'd0, k_q[1:0]}];
+        mb_bin_val = rem_pad[{blk_q, 2'd0}-{2'd0, blk_q}+{4'd0, k_q[1:0]}];
         mb_bin_ctx = 9'd69;
       end
       E_CHROMA: begin
@@ -422,7 +424,7 @@ module tq_cabac_se_mb (
         mb_bin_mode = TQC_MODE_BYPASS;
       end
       E_MVD_SUFB: begin
-        mb_bin_val  = cn_w[suf_q];
+        mb_bin_val  = cn_w_pad[suf_q];
         mb_bin_mode = TQC_MODE_BYPASS;
       end
       E_MVD_SIGN: begin

@@ -414,6 +414,7 @@ module tq_cabac_se_res (
   wire [3:0] lv_ones = lq_head[LQ_W-5-:4];
   wire [3:0] lv_msb = lq_head[LQ_W-9-:4];
   wire [SUF_W-1:0] lv_w = lq_head[SUF_W-1:0];
+  wire [15:0] lv_w_pad = {1'b0, lv_w};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -564,7 +565,7 @@ module tq_cabac_se_res (
         res_bin_mode = TQC_MODE_BYPASS;
       end
       PH_SUFB: begin
-        res_bin_val  = lv_w[suf_cnt_q];
+        res_bin_val  = lv_w_pad[suf_cnt_q];
         res_bin_mode = TQC_MODE_BYPASS;
       end
       PH_SIGN: begin
