@@ -410,7 +410,7 @@ module tb_cabac_model_decode;
   // ---------------------------------------------------------------------------
   initial begin
     string dir = "build/clips";
-    string run_dir = ".";
+    string run_dir = "build/cabac_model_decode";
     string names[8] = '{"testsrc2_64x48", "testsrc2_96x32", "mandelbrot_96x32",
                         "mandelbrot_80x64", "noise_80x64", "noise_64x48", "testsrc2_64x48",
                         "mandelbrot_80x64"};
@@ -426,6 +426,7 @@ module tb_cabac_model_decode;
     void'($value$plusargs("PICS=%d", pics));
     void'($value$plusargs("SLICES=%d", slice_pct));
 
+    if ($system({"mkdir -p ", run_dir}) != 0) check(0, {"cannot make ", run_dir});
     md = new();
     coder = new();
     for (int s = 0; s < 8; s++) begin
