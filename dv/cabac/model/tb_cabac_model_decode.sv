@@ -226,6 +226,7 @@ module tb_cabac_model_decode;
   localparam int FAULT_TRUNCATE  = 3;  // only the first half of the MBs is sent
 
   bit cut_pics[int];
+  int type_count[8];
 
   function automatic void send_picture(int stream, int n, bit p_pic, int qp, int slice_pct,
                                        int qp_spread, int fault = FAULT_NONE);
@@ -303,6 +304,7 @@ module tb_cabac_model_decode;
             $sformatf("Tambaqui-MD model gave %0d record and %0d pixel beats", out.rec.size(),
                       out.pix.size()));
       if (fault == FAULT_TRUNCATE && i == mbs.size() / 2 + 1) break;
+      type_count[out.rec[0][38:36]]++;
       if (fault == FAULT_NONE && urange(0, 1) == 0) feed_entries(stream);
       coder.record(out.rec, tl);
       if (coder.is_waiting(wait_stream, wait_tag)) begin
@@ -487,6 +489,9 @@ module tb_cabac_model_decode;
 
       $display("sent %0d pictures, %0d slices, %0d MBs; model coded %0d MBs, %0d skipped",
                pictures_sent, slices_sent, mbs_sent, coder.mbs_coded, coder.mbs_skipped);
+      $display("MB types: P_16x16 %0d, P_16x8 %0d, P_8x16 %0d, P_8x8 %0d, I_NxN %0d, I_16x16 %0d",
+               type_count[0], type_count[1], type_count[2], type_count[3], type_count[4],
+               type_count[5]);
       check(coder.mbs_coded >= mbs_sent, $sformatf("model coded %0d of %0d MBs",
                                                    coder.mbs_coded, mbs_sent));
       check_units();
