@@ -349,6 +349,8 @@ for I_16x16 luma and chroma AC blocks, and the top set bit of the eight.
 
 Table 6 lists the states of the record steps.
 
+Table 6. Record steps.
+
 ========== ====================================================================
 State      Work
 ========== ====================================================================
@@ -392,6 +394,8 @@ steps wait for it.
 ``tq_cabac_nbr`` keeps one 45-bit entry per MB column in the top store (a
 ``tq_ram_sp`` of 256 words, mapped to the 256 x 64 macro) and the same entry
 for the previous MB in flops. Table 7 gives the entry.
+
+Table 7. Neighbor entry.
 
 ====== ========= ===============================================================
 Bits   Field     Meaning

@@ -590,9 +590,13 @@ module tq_cabac_in (
   // ---------------------------------------------------------------------------
   // Cut of the open picture
   // ---------------------------------------------------------------------------
-  // A slot released in this cycle is not counted, or the cut would be lost.
+  // Neither a slot released in this cycle nor the presented one counts as a
+  // carrier: the sequencer may already have decided to release the presented
+  // slot, and would then never see its mark, so a cut-only slot follows.
+  wire [TQC_SLOTS-1:0] presented = in_mb_valid ? ({{(TQC_SLOTS - 1) {1'b0}}, 1'b1} << in_mb_slot) :
+      {TQC_SLOTS{1'b0}};
   wire cut_go = fsm_cut || (pend_apply && pend_open);
-  wire cut_has_slot = (|(slot_open_q & occupied_after)) || fsm_cut_has_slot;
+  wire cut_has_slot = (|(slot_open_q & occupied_after & ~presented)) || fsm_cut_has_slot;
 
   always @(*) begin
     cut_mask = cut_go ? (slot_open_q & occupied_after) : {TQC_SLOTS{1'b0}};

@@ -327,7 +327,7 @@ module tq_cabac_in_slots (
     end else begin
       in_mb_valid <= ready_next;
       in_mb_slot  <= head_next;
-      in_mb_cut   <= occupied_after[head_next] && cut_q[head_next];
+      in_mb_cut   <= occupied_after[head_next] && (cut_q[head_next] || cut_mask[head_next]);
       in_mb_eos   <= eos_q[head_next];
     end
   end

@@ -60,11 +60,16 @@ module tq_cabac_in_chk (
   // ---------------------------------------------------------------------------
   // Record input handshake
   // ---------------------------------------------------------------------------
+  // A flop that powers up with a random value while the reset is already low
+  // takes its reset only at the first edge, so the check skips that edge.
+  logic reset_seen = 1'b0;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n && reset_seen) begin
       a_ready_in_reset : assert (!s_rec_tready)
       else $error("record input ready during reset");
     end
+    reset_seen <= !rst_n;
   end
 
   // ---------------------------------------------------------------------------
@@ -92,7 +97,7 @@ module tq_cabac_in_chk (
   else $error("slot count %0d, occupancy %b", slot_count, slot_occupied);
 
   a_read_presented :
-  assert property (se_rd_valid |-> in_mb_valid && !in_mb_cut && (se_rd_slot == in_mb_slot) &&
+  assert property (se_rd_valid |-> in_mb_valid && (se_rd_slot == in_mb_slot) &&
                    (se_rd_beat <= 6'd55))
   else $error("record buffer read of slot %0d beat %0d not presented", se_rd_slot, se_rd_beat);
 
