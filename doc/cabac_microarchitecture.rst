@@ -384,9 +384,11 @@ the bind answer.
 
 A cut marks every occupied slot of the open picture that is not released in
 the same cycle, so that a slot leaving the buffer never takes the mark with
-it. When no slot is marked and no slot of the picture is about to be
-allocated, a cut-only slot is taken as soon as a slot is free, and the record
-steps wait for it.
+it. ``in_mb_cut`` is loaded from the new mark, but the sequencer may already
+have decided to release the presented slot and then never sees it. When no
+slot other than the presented one is marked and no slot of the picture is
+about to be allocated, a cut-only slot is therefore taken as soon as a slot
+is free, and the record steps wait for it.
 
 10 Neighbor context
 ===================
