@@ -66,3 +66,16 @@ mutants: export SIM_BUILD_OPT = --lint-only
 mutants: export MUTANT_UNITS := $(MUTANT_UNITS)
 mutants: clips
 	python3 dv/scripts/mutants.py run $(MUT_BUILD) $(BUILD)/clips $(MUTANT_JOBS)
+
+# -----------------------------------------------------------------------------
+# CABAC coder: the whole block with its units kept, for the table by unit
+# -----------------------------------------------------------------------------
+.PHONY: cabac-synth
+cabac-synth:
+	@mkdir -p $(SYN_BUILD)/tq_cabac
+	$(SYN_ENV) SYN_FLIST=rtl/tq_cabac.f SYN_SDC=syn/tq_cabac.sdc SYN_TOP=tq_cabac \
+	  SYN_OUT=$(SYN_BUILD)/tq_cabac SYN_HIER=1 \
+	  gatesyn tools/synth.tcl >$(SYN_BUILD)/tq_cabac/synth.log 2>&1 || \
+	  { tail -n 20 $(SYN_BUILD)/tq_cabac/synth.log; exit 1; }
+	python3 tools/synth_report.py $(SYN_BUILD)/tq_cabac $(SYN_LIBS) >$(SYN_BUILD)/summary_cabac.txt; \
+	  status=$$?; cat $(SYN_BUILD)/summary_cabac.txt; exit $$status
