@@ -130,7 +130,15 @@ each followed by clean pictures that must decode:
   push with its tag is rejected with ``PUSH_DISCARD``, the following marker
   changes nothing, and other streams go on,
 * a picture that stops halfway, cut with ``ORDER`` and ``PIC_CUT`` by the
-  next picture.
+  next picture,
+* a record whose TLAST comes on beat 20, which cuts its picture with
+  ``FRAMING``, ``PIC_CUT`` and ``ENTRY_DISCARD`` (the second slice's entry
+  is already queued),
+* an abort marker after the third MB, which cuts the picture with
+  ``PIC_CUT`` and ``ENTRY_DISCARD``.
+
+For each cut picture the bench checks that its units are complete units
+followed by one unit with ``discard`` and ``eop``.
 
 The bench also checks every unit for start codes, emulation prevention and
 the bin-count limit of each picture, the number of units and pictures, and
@@ -144,9 +152,9 @@ Table 2. Decode bench runs.
 ======= ============================== =================================
 Seed    Options                        Result
 ======= ============================== =================================
-1       (default, 15% slice starts)    1117 passed, 0 failed
-2       ``+SLICES=40``                 1556 passed, 0 failed
-2       Verilator, default options     1068 passed, 0 failed
+1       (default, 15% slice starts)    1223 passed, 0 failed
+2       ``+SLICES=40``                 1674 passed, 0 failed
+2       Verilator, default options     1142 passed, 0 failed
 ======= ============================== =================================
 
 The two simulator runs are the entries of ``dv/cabac/unit/units.list``, run

@@ -224,6 +224,10 @@ module tb_cabac_model_decode;
   localparam int FAULT_FIRST_MB  = 1;  // second slice's entry names another first MB
   localparam int FAULT_NO_HEADER = 2;  // no entry, then an APB abort and a marker
   localparam int FAULT_TRUNCATE  = 3;  // only the first half of the MBs is sent
+  localparam int FAULT_FRAMING   = 4;  // third record ends at beat 20, none follows
+  localparam int FAULT_MARKER    = 5;  // abort marker after the third record
+  // Both entries of a faulty picture are queued at its first wait, so a cut
+  // before the second slice also discards an entry.
 
   bit cut_pics[int];
   int type_count[8];
@@ -286,6 +290,7 @@ module tb_cabac_model_decode;
     if (fault == FAULT_FIRST_MB) pending[1].first_x++;
     if (fault != FAULT_NONE) begin
       if (fault != FAULT_NO_HEADER) cut_pics[16*stream+tag] = 1;
+      if (fault == FAULT_FRAMING || fault == FAULT_MARKER) while (mbs.size() > 3) mbs.pop_back();
     end else begin
       frame_num[stream] = idr ? 1 : frame_num[stream] + 1;
       slices_sent += slice_count;
@@ -303,6 +308,10 @@ module tb_cabac_model_decode;
       check(out.rec.size() == 56 && out.pix.size() == 25,
             $sformatf("Tambaqui-MD model gave %0d record and %0d pixel beats", out.rec.size(),
                       out.pix.size()));
+      if (fault == FAULT_FRAMING && i == 2) begin
+        while (out.rec.size() > 21) void'(out.rec.pop_back());
+        tl[20] = 1;
+      end
       if (fault == FAULT_TRUNCATE && i == mbs.size() / 2 + 1) break;
       type_count[out.rec[0][38:36]]++;
       if (fault == FAULT_NONE && urange(0, 1) == 0) feed_entries(stream);
@@ -328,6 +337,13 @@ module tb_cabac_model_decode;
             recon.cb[at] = out.pix[17+pair][64*half+8*x+:8];
             recon.cr[at] = out.pix[21+pair][64*half+8*x+:8];
           end
+    end
+    if (fault == FAULT_MARKER) begin
+      bit [127:0] abort_marker[$];
+      bit tl[$];
+      abort_marker.push_back({119'd0, tag[3:0], stream[2:0], 2'd1});
+      tl.push_back(1'b1);
+      coder.record(abort_marker, tl);
     end
     if (fault == FAULT_NO_HEADER) begin
       bit [127:0] abort_marker[$];
@@ -485,6 +501,20 @@ module tb_cabac_model_decode;
       coder.err = 0;
       send_picture(5, pics + 1, 0, 38, slice_pct, 0);
       check(coder.err == 0, $sformatf("clean pictures after the faults raised ERR 0x%03h",
+                                      coder.err));
+
+      // a record cut short by TLAST, and an abort marker in mid-picture
+      send_picture(2, pics, 1, 30, 0, 0, FAULT_FRAMING);
+      check(coder.err == 11'h070, $sformatf("early TLAST raised ERR 0x%03h, not 0x070",
+                                            coder.err));
+      coder.err = 0;
+      send_picture(2, pics + 1, 1, 22, slice_pct, 0);
+      send_picture(7, pics, 1, 30, 0, 0, FAULT_MARKER);
+      check(coder.err == 11'h030, $sformatf("abort marker raised ERR 0x%03h, not 0x030",
+                                            coder.err));
+      coder.err = 0;
+      send_picture(7, pics + 1, 1, 38, slice_pct, 0);
+      check(coder.err == 0, $sformatf("clean pictures after the cuts raised ERR 0x%03h",
                                       coder.err));
 
       $display("sent %0d pictures, %0d slices, %0d MBs; model coded %0d MBs, %0d skipped",
