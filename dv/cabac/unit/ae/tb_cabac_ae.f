@@ -6,4 +6,5 @@ rtl/cabac/tq_cabac_ae_init.v
 rtl/cabac/tq_cabac_ae_range.v
 rtl/cabac/tq_cabac_ae_out.v
 rtl/cabac/tq_cabac_ae.v
+dv/cabac/sva/tq_cabac_ae_chk.sv
 dv/cabac/unit/ae/tb_cabac_ae.sv

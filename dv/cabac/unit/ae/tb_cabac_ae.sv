@@ -430,6 +430,7 @@ module tb_cabac_ae;
     $display("%0d bytes in %0d slices, %0d cycles", bytes_total, slices_done, cycle);
     $display("%0d carries, %0d long runs, longest 0xFF run %0d", carries, drains, longest_run);
     check(carries > 0 && drains > 0, "carries and long 0xFF runs reached");
+    check(dut.u_tq_cabac_ae_chk.errors == 0, "bound assertions");
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
