@@ -10,10 +10,10 @@
 // Context initialization {m, n}, column 0 I, 1 to 3 cabac_init_idc 0 to 2
 // -----------------------------------------------------------------------------
 function [15:0] tqc_init_mn;
-  input [1:0] col;
-  input [8:0] ctx;
+  input [1:0] tab_col;
+  input [8:0] tab_ctx;
   begin
-    case ({col, ctx})
+    case ({tab_col, tab_ctx})
       {2'd0, 9'd0}:   tqc_init_mn = {8'sd20, -8'sd15};
       {2'd0, 9'd1}:   tqc_init_mn = {8'sd2, 8'sd54};
       {2'd0, 9'd2}:   tqc_init_mn = {8'sd3, 8'sd74};
@@ -1075,22 +1075,22 @@ function [15:0] tqc_init_mn;
 endfunction
 
 function signed [7:0] tqc_init_m;
-  input [1:0] col;
-  input [8:0] ctx;
-  reg [15:0] pair;
+  input [1:0] tab_col;
+  input [8:0] tab_ctx;
+  reg [15:0] tab_pair;
   begin
-    pair = tqc_init_mn(col, ctx);
-    tqc_init_m = pair[15:8];
+    tab_pair = tqc_init_mn(tab_col, tab_ctx);
+    tqc_init_m = tab_pair[15:8];
   end
 endfunction
 
 function signed [7:0] tqc_init_n;
-  input [1:0] col;
-  input [8:0] ctx;
-  reg [15:0] pair;
+  input [1:0] tab_col;
+  input [8:0] tab_ctx;
+  reg [15:0] tab_pair;
   begin
-    pair = tqc_init_mn(col, ctx);
-    tqc_init_n = pair[7:0];
+    tab_pair = tqc_init_mn(tab_col, tab_ctx);
+    tqc_init_n = tab_pair[7:0];
   end
 endfunction
 
@@ -1098,9 +1098,9 @@ endfunction
 // rangeTabLPS row {q3, q2, q1, q0} by pStateIdx
 // -----------------------------------------------------------------------------
 function [31:0] tqc_range_lps_row;
-  input [5:0] state;
+  input [5:0] tab_state;
   begin
-    case (state)
+    case (tab_state)
       6'd0 : tqc_range_lps_row = {8'd240, 8'd208, 8'd176, 8'd128};
       6'd1 : tqc_range_lps_row = {8'd227, 8'd197, 8'd167, 8'd128};
       6'd2 : tqc_range_lps_row = {8'd216, 8'd187, 8'd158, 8'd128};
@@ -1171,12 +1171,12 @@ function [31:0] tqc_range_lps_row;
 endfunction
 
 function [7:0] tqc_range_lps;
-  input [5:0] state;
-  input [1:0] q;
-  reg [31:0] row;
+  input [5:0] tab_state;
+  input [1:0] tab_quarter;
+  reg [31:0] tab_row;
   begin
-    row = tqc_range_lps_row(state);
-    tqc_range_lps = row[8*q+:8];
+    tab_row = tqc_range_lps_row(tab_state);
+    tqc_range_lps = tab_row[8*tab_quarter+:8];
   end
 endfunction
 
@@ -1184,9 +1184,9 @@ endfunction
 // State transition
 // -----------------------------------------------------------------------------
 function [5:0] tqc_trans_lps;
-  input [5:0] state;
+  input [5:0] tab_state;
   begin
-    case (state)
+    case (tab_state)
       6'd0 : tqc_trans_lps = 6'd0;
       6'd1 : tqc_trans_lps = 6'd0;
       6'd2 : tqc_trans_lps = 6'd1;
@@ -1257,9 +1257,9 @@ function [5:0] tqc_trans_lps;
 endfunction
 
 function [5:0] tqc_trans_mps;
-  input [5:0] state;
+  input [5:0] tab_state;
   begin
-    case (state)
+    case (tab_state)
       6'd0 : tqc_trans_mps = 6'd1;
       6'd1 : tqc_trans_mps = 6'd2;
       6'd2 : tqc_trans_mps = 6'd3;

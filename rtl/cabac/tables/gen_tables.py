@@ -108,10 +108,10 @@ def write_vh(path, init, range_lps, trans):
             "// Context initialization {m, n}, column 0 I, 1 to 3 cabac_init_idc 0 to 2",
             "// -----------------------------------------------------------------------------",
             "function [15:0] tqc_init_mn;",
-            "  input [1:0] col;",
-            "  input [8:0] ctx;",
+            "  input [1:0] tab_col;",
+            "  input [8:0] tab_ctx;",
             "  begin",
-            "    case ({col, ctx})"]
+            "    case ({tab_col, tab_ctx})"]
     for col in range(COLUMNS):
         for ctx in range(CONTEXTS):
             if col == 0 and 11 <= ctx <= 59:
@@ -125,22 +125,22 @@ def write_vh(path, init, range_lps, trans):
             "endfunction",
             "",
             "function signed [7:0] tqc_init_m;",
-            "  input [1:0] col;",
-            "  input [8:0] ctx;",
-            "  reg [15:0] pair;",
+            "  input [1:0] tab_col;",
+            "  input [8:0] tab_ctx;",
+            "  reg [15:0] tab_pair;",
             "  begin",
-            "    pair = tqc_init_mn(col, ctx);",
-            "    tqc_init_m = pair[15:8];",
+            "    tab_pair = tqc_init_mn(tab_col, tab_ctx);",
+            "    tqc_init_m = tab_pair[15:8];",
             "  end",
             "endfunction",
             "",
             "function signed [7:0] tqc_init_n;",
-            "  input [1:0] col;",
-            "  input [8:0] ctx;",
-            "  reg [15:0] pair;",
+            "  input [1:0] tab_col;",
+            "  input [8:0] tab_ctx;",
+            "  reg [15:0] tab_pair;",
             "  begin",
-            "    pair = tqc_init_mn(col, ctx);",
-            "    tqc_init_n = pair[7:0];",
+            "    tab_pair = tqc_init_mn(tab_col, tab_ctx);",
+            "    tqc_init_n = tab_pair[7:0];",
             "  end",
             "endfunction",
             "",
@@ -148,9 +148,9 @@ def write_vh(path, init, range_lps, trans):
             "// rangeTabLPS row {q3, q2, q1, q0} by pStateIdx",
             "// -----------------------------------------------------------------------------",
             "function [31:0] tqc_range_lps_row;",
-            "  input [5:0] state;",
+            "  input [5:0] tab_state;",
             "  begin",
-            "    case (state)"]
+            "    case (tab_state)"]
     for state in range(64):
         row = range_lps[state]
         out.append("      6'd%-2d: tqc_range_lps_row = {8'd%-3d, 8'd%-3d, 8'd%-3d, 8'd%-3d};"
@@ -161,12 +161,12 @@ def write_vh(path, init, range_lps, trans):
             "endfunction",
             "",
             "function [7:0] tqc_range_lps;",
-            "  input [5:0] state;",
-            "  input [1:0] q;",
-            "  reg [31:0] row;",
+            "  input [5:0] tab_state;",
+            "  input [1:0] tab_quarter;",
+            "  reg [31:0] tab_row;",
             "  begin",
-            "    row = tqc_range_lps_row(state);",
-            "    tqc_range_lps = row[8*q+:8];",
+            "    tab_row = tqc_range_lps_row(tab_state);",
+            "    tqc_range_lps = tab_row[8*tab_quarter+:8];",
             "  end",
             "endfunction",
             "",
@@ -175,9 +175,9 @@ def write_vh(path, init, range_lps, trans):
             "// -----------------------------------------------------------------------------"]
     for name, index in (("tqc_trans_lps", 0), ("tqc_trans_mps", 1)):
         out += ["function [5:0] %s;" % name,
-                "  input [5:0] state;",
+                "  input [5:0] tab_state;",
                 "  begin",
-                "    case (state)"]
+                "    case (tab_state)"]
         for state in range(64):
             out.append("      6'd%-2d: %s = 6'd%d;" % (state, name, trans[state][index]))
         out += ["      default: %s = 6'd0;" % name,
