@@ -500,3 +500,65 @@ The emitter waits in the level prefix when the level queue is empty. With
 the reads started at ``se_mb_start`` this did not happen at full speed in
 the unit testbench (``tb_cabac_se_res``). A cut clears the read state, both
 queues and the emitter, and the returning read of the cleared MB is dropped.
+
+12 Arithmetic coder
+===================
+
+``tq_cabac_ae`` codes one bin a cycle in four stages behind a two-entry input
+buffer, and writes its tokens into a four-entry output queue whose head
+drives the ``ae_tok_*`` port. Table 12 lists the stages. Every stage
+advances together while the queue had a free slot at the start of the cycle
+and no run of bytes is being released, so a stall freezes the whole
+pipeline and no token is lost.
+
+Table 12. Stages of the arithmetic coder.
+
+===== ====================== ==================================================
+Stage Module                 Work
+===== ====================== ==================================================
+A     ``tq_cabac_ae_ctx``    reads the bin's context state, writes its next
+                             state back in the same cycle, and looks up the
+                             LPS range of all four quarters with each one's
+                             renormalized value and shift
+B     ``tq_cabac_ae_range``  range and low update, bin count, flush
+C     ``tq_cabac_ae_out``    packs the bits shifted out of low into bytes
+D     ``tq_cabac_ae_out``    carry resolution, DATA, SLICE, CUT and END tokens
+===== ====================== ==================================================
+
+Context states are 7-bit flops for the 248 contexts that the subset codes:
+ctxIdx 3 to 23, 40 to 53, 60 to 69 and 73 to 275. The others read as zero.
+Because stage A writes the next state back as it passes the bin on, a bin on
+the same context in the next cycle reads the updated state, and back-to-back
+bins on one context need no forwarding. The range loop of stage B is the
+4:1 select of the LPS range by ``codIRange[7:6]``, a 9-bit subtract, the MPS
+select and a one-bit shift. low is 10 bits wide. It adds ``codIRange -
+rLPS`` in one carry-save step, and the carry out of its top bit and the bits
+shifted out go to stage C with the bin.
+
+On SLICE, ``tq_cabac_ae_init`` writes eight contexts a cycle from the
+constant tables at the slice's SliceQPY (35 groups, 37 cycles), while SLICE
+moves on to the packer. A bin can be accepted into the input buffer during
+the initialization, but it is not coded until the last group is written. A
+SLICE that follows within those cycles waits likewise. Stage B resets range
+to 510 and low to zero, and stage C drops the first bit of the slice, which
+the standard's firstBitFlag suppresses.
+
+Stage D holds the newest byte that a carry can still reach and a 32-bit
+count of the 0xFF bytes behind it. A carry adds one to the held byte and
+turns the run into zero bytes. A byte other than 0xFF releases the held
+byte and its run unchanged. A release sends the first byte and up to three
+run bytes in one DATA token, and the rest four a cycle while the coder
+waits.
+
+The terminating bin of value 1 holds stage B for four cycles. It adds
+``codIRange - 2`` to low and shifts out 7 bits, then sends the top two bits
+of low and the stop bit, then pads to the byte boundary, and then sends END
+with the bin count of the slice and the bin's picture-end mark. Stage D
+releases the held byte and its run ahead of END. On CUT the bit packer and
+the held byte are cleared and CUT is passed on. Any bytes of the slice not
+yet released are dropped.
+
+The latency from a bin to the DATA token that holds its last bits is four
+cycles when no carry is pending. The bin-rate check of the unit testbench
+(``tb_cabac_ae``, listed in ``dv/cabac/unit/units.list``) measured one bin
+a cycle on 2,937 back-to-back regular bins, with the output never stalled.
