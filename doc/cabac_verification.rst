@@ -140,6 +140,12 @@ each followed by clean pictures that must decode:
 For each cut picture the bench checks that its units are complete units
 followed by one unit with ``discard`` and ``eop``.
 
+Before the pictures, 50 random rounds on a model of their own check the push
+rules: a field out of range rejected with ``BAD_PARAM``, a fifth entry with
+``QUEUE_FULL``, a marker that discards the entries of a picture not yet
+started (``ENTRY_DISCARD``, no output) and a later push with that tag
+rejected with ``PUSH_DISCARD``.
+
 The bench also checks every unit for start codes, emulation prevention and
 the bin-count limit of each picture, the number of units and pictures, and
 the flags. The clips never reach the bin-count limit, so the decode check
@@ -152,9 +158,9 @@ Table 2. Decode bench runs.
 ======= ============================== =================================
 Seed    Options                        Result
 ======= ============================== =================================
-1       (default, 15% slice starts)    1223 passed, 0 failed
-2       ``+SLICES=40``                 1674 passed, 0 failed
-2       Verilator, default options     1142 passed, 0 failed
+1       (default, 15% slice starts)    2021 passed, 0 failed
+2       ``+SLICES=40``                 1639 passed, 0 failed
+2       Verilator, default options     1522 passed, 0 failed
 ======= ============================== =================================
 
 The two simulator runs are the entries of ``dv/cabac/unit/units.list``, run

@@ -369,6 +369,52 @@ module tb_cabac_model_decode;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Push rules on a model of their own
+  // ---------------------------------------------------------------------------
+  // Random fields out of range, a full queue, and a marker that closes the
+  // queued picture before it starts.
+  function automatic void push_checks(int rounds);
+    tqc_coder_model m = new();
+    tqc_h264_writer w = new(5, 4);
+    for (int round = 0; round < rounds; round++) begin
+      int stream = urange(0, 7);
+      int tag = urange(0, 15);
+      int field = urange(0, 7);
+      tqc_entry_t e = w.slice(1, 0, 1, 0, 0, 30, 1, tag, 1);
+      tqc_entry_t bad = e.copy();
+      bit [127:0] abort_marker[$];
+      bit tl[$];
+      case (field)
+        0: bad.hdr_bits = urange(0, 1) ? 8 : 1025;
+        1: bad.slice_qp = urange(52, 63);
+        2: bad.init_idc = 3;
+        3: bad.width = urange(0, 1) ? urange(0, 3) : urange(257, 511);
+        4: bad.height = urange(0, 1) ? 0 : urange(145, 255);
+        5: bad.first_x = urange(bad.width, 255);
+        6: bad.first_y = urange(bad.height, 255);
+        default: bad.slice_type = urange(2, 3);
+      endcase
+      m.err = 0;
+      check(m.push(stream, bad) == 2 && m.err == 11'h004 && m.queue_level(stream) == 0,
+            $sformatf("field %0d out of range: push not rejected with BAD_PARAM", field));
+      for (int k = 0; k < 4; k++) check(m.push(stream, e) == 0, "push to a free queue rejected");
+      m.err = 0;
+      check(m.push(stream, e) == TQC_E_QUEUE_FULL && m.err == 11'h001,
+            "fifth push not rejected with QUEUE_FULL");
+      abort_marker.push_back({119'd0, tag[3:0], stream[2:0], 2'd1});
+      tl.push_back(1'b1);
+      m.err = 0;
+      m.record(abort_marker, tl);
+      check(m.queue_level(stream) == 0 && m.err == 11'h010 && m.nals.size() == 0,
+            "marker before the start did not discard the queued entries");
+      m.err = 0;
+      check(m.push(stream, e) == TQC_E_PUSH_DISCARD && m.err == 11'h002,
+            "push with the closed tag not rejected with PUSH_DISCARD");
+      m.reset();
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Output checks
   // ---------------------------------------------------------------------------
   function automatic void check_units();
@@ -468,6 +514,8 @@ module tb_cabac_model_decode;
       frame_num[s] = 0;
       next_tag[s] = urange(0, 15);
     end
+
+    push_checks(50);
 
     if (loaded) begin
       // eight streams, interleaved by picture
