@@ -158,8 +158,8 @@ Table 2. Decode bench runs.
 ======= ============================== =================================
 Seed    Options                        Result
 ======= ============================== =================================
-1       (default, 15% slice starts)    2021 passed, 0 failed
-2       ``+SLICES=40``                 1639 passed, 0 failed
+1       (default, 15% slice starts)    1639 passed, 0 failed
+2       ``+SLICES=40``                 2021 passed, 0 failed
 2       Verilator, default options     1522 passed, 0 failed
 ======= ============================== =================================
 
