@@ -260,7 +260,7 @@ module tb_cabac_ae;
 
   task automatic drive();
     token_t t;
-    while (in_q.size() != 0) begin
+    while (in_q.size() != 0 && !abort_drive) begin
       t = in_q.pop_front();
       if (t.kind == TQC_SE_SLICE) begin
         ready_percent = stall_ready[slices_sent];
@@ -276,7 +276,7 @@ module tb_cabac_ae;
       se_tok_kind  <= t.kind;
       se_tok_data  <= t.data;
       @(posedge clk);
-      while (!ae_se_ready) @(posedge clk);
+      while (!ae_se_ready && !abort_drive) @(posedge clk);
       if (t.kind == TQC_SE_BIN && slices_sent == 1) begin
         // the first bins wait for the context initialization
         bins_sent++;
@@ -285,7 +285,26 @@ module tb_cabac_ae;
       end
     end
     se_tok_valid <= 1'b0;
+    in_q.delete();
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset in mid-traffic
+  // ---------------------------------------------------------------------------
+  bit abort_drive = 0;
+  longint reset_at = -1;
+  localparam int RESET_CYCLES = 4;
+
+  always @(posedge clk) begin
+    if (reset_at >= 0 && cycle == reset_at) begin
+      abort_drive = 1;
+      rst_n <= 1'b0;
+    end
+    if (reset_at >= 0 && cycle > reset_at + 1 && cycle <= reset_at + RESET_CYCLES) begin
+      check(!ae_se_ready && !ae_tok_valid, "ports idle in reset");
+    end
+    if (reset_at >= 0 && cycle == reset_at + RESET_CYCLES) rst_n <= 1'b1;
+  end
 
   always @(posedge clk) begin
     nal_ae_ready <= $urandom_range(99) < ready_percent;
@@ -311,6 +330,10 @@ module tb_cabac_ae;
   int slices_done = 0;
 
   always @(posedge clk) begin
+    if (reset_at >= 0 && cycle >= reset_at && cycle < reset_at + RESET_CYCLES) begin
+      exp_q.delete();
+      in_slice = 0;
+    end
     if (rst_n && ae_tok_valid && nal_ae_ready) begin
       case (ae_tok_kind)
         TQC_AE_SLICE: begin
@@ -420,6 +443,23 @@ module tb_cabac_ae;
     ready_percent = 100;
     while (slices_done < SLICES && cycle < WATCHDOG) @(posedge clk);
     check(slices_done == SLICES, $sformatf("%0d of %0d slices ended", slices_done, SLICES));
+
+    // A reset cuts a long slice under backpressure, and the next slice is
+    // offered from the first cycle after the reset.
+    make_slice(1, 1, 2, 30, 400, 0);
+    stall_ready.push_back(40);
+    stall_valid.push_back(100);
+    reset_at = cycle + 600;
+    drive();
+    while (cycle != reset_at + RESET_CYCLES) @(posedge clk);
+    abort_drive = 0;
+    slices_done = 0;
+    make_slice(2, 0, 0, 40, 30, 0);
+    stall_ready.push_back(100);
+    stall_valid.push_back(100);
+    drive();
+    while (slices_done < 1 && cycle < WATCHDOG) @(posedge clk);
+    check(slices_done == 1, "slice after a reset in mid-traffic");
 
     // one bin a cycle: the first slice's bins enter back to back
     check(last_bin_cycle - first_bin_cycle <= bins_sent - RATE_SKIP,
