@@ -728,9 +728,11 @@ or whose run crashes or reaches the wall-clock limit, is not killed.
 
 ``make mutants`` runs every row. ``MUTANT_UNITS`` can restrict the run to a
 comma-separated list of units (``all`` by default), and ``MUTANT_JOBS`` sets
-how many rows run at once. The run copies ``rtl/`` and ``dv/`` once, checks
-that each row's test passes on that unchanged copy, and then takes every row
-through these steps in its own copy:
+how many rows run at once. A unit listed in ``dv/mutants/waiting.tsv`` is left
+out of ``all`` with the reason printed, until the change in which its own
+tests first pass removes it from that list. The run copies ``rtl/`` and
+``dv/`` once, checks that each row's test passes on that unchanged copy, and
+then takes every row through these steps in its own copy:
 
 1. The old text must be exactly the code on the named line, without
    indentation or trailing comment. Otherwise the row's line is gone, and the
@@ -741,10 +743,14 @@ through these steps in its own copy:
 3. The test runs. A test named ``top:NAME`` runs every seed of NAME in
    ``dv/tests/regress.list`` through ``dv/scripts/run_tests.sh``, and
    ``unit:FILELIST`` every run of that unit testbench in
-   ``dv/unit/units.list``.
+   ``dv/unit/units.list`` or ``dv/cabac/unit/units.list``. A CABAC coder row
+   can also name ``cabac:NAME``, which runs every seed of NAME in
+   ``dv/cabac/tests/regress.list`` on the coder's testbench.
 4. A row that survives is looked up in ``dv/mutants/proofs.tsv``. There it is
    either proved equal to the design by eqy, for the named module with the
    named black boxes and unmatched signals, or waived for the reason given.
+   The proof reads the files of ``rtl/tq_cabac.f`` for a row in
+   ``rtl/cabac/`` and those of ``rtl/tq_top.f`` otherwise.
 
 Table 6 gives the results that a row can end with. The run passes when every
 row is killed or equivalent, or waived, with no more than two waived.
@@ -777,8 +783,8 @@ operators of Table 7 that fit it. A line is control when it sits in a reset
 branch, or when the signal it assigns or the condition it tests is named for
 state, a handshake, a counter, a pointer or an enable. Every other line is
 data. The row's test is first set to the unit testbench that reads the file,
-or to ``top:rand_inter``, and is then changed to the cheapest test that kills
-the row.
+or else to ``top:rand_inter`` (``cabac:rand_records`` for a coder file), and
+is then changed to the cheapest test that kills the row.
 
 Table 7. Fault operators.
 

@@ -11,13 +11,23 @@ from concurrent.futures import ThreadPoolExecutor
 ROOT = os.path.realpath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.environ.get("MUTANT_TABLE", os.path.join(ROOT, "dv/mutants/mutants.tsv"))
 PROOFS = os.path.join(ROOT, "dv/mutants/proofs.tsv")
+WAITING = os.path.join(ROOT, "dv/mutants/waiting.tsv")
 COLUMNS = ("id", "file", "line", "old", "new", "unit", "kind", "operator", "test")
 SEED = "tambaqui-md mutants"
+UNIT_LISTS = ("dv/unit/units.list", "dv/cabac/unit/units.list")
+CABAC_TESTS = "dv/cabac/tests/regress.list"
+CABAC_BENCH = ("dv/cabac/tb/tb_cabac.f", "tb_cabac")
 
 
 def read(path, columns):
     lines = [l.rstrip("\n").split("\t") for l in open(path) if l.strip() and l[0] != "#"]
     return [dict(zip(columns, fields)) for fields in lines[1:]]
+
+
+def listed(folder, *paths):
+    """Split lines of the run lists that exist under folder."""
+    paths = [os.path.join(folder, p) for p in paths if os.path.exists(os.path.join(folder, p))]
+    return [l.split() for p in paths for l in open(p) if l.strip() and l[0] != "#"]
 
 
 def code(text):
@@ -42,8 +52,11 @@ def sim(filelist, top, *more):
 def test(name, folder, clips):
     """Build and run one test: pass, fail, timeout, error (crash or no result) or no-build."""
     kind, name = name.split(":")
-    runs = [l.split() for l in open(os.path.join(folder, "dv/unit/units.list")) if l[0] != "#"]
-    runs = [r for r in runs if r and r[0] == name] if kind == "unit" else [["dv/tb/tb.f", "tb"]]
+    runs = [r for r in listed(folder, *UNIT_LISTS) if r[0] == name] if kind == "unit" else [
+        ["dv/tb/tb.f", "tb"]]
+    if kind == "cabac":
+        runs = [list(CABAC_BENCH) + [r[1], "+TEST=" + name, "+CLIPDIR=" + clips] + r[2:]
+                for r in listed(folder, CABAC_TESTS) if r[0] == name]
     build = sim(runs[0][0], runs[0][1], *os.environ["SIM_BUILD_OPT"].split()) if runs else None
     if not build or sh(build, folder, os.path.join(folder, "build.log")) != 0:
         return "no-build"
@@ -55,7 +68,7 @@ def test(name, folder, clips):
         results = open(path).read() if os.path.exists(path) else ""
         codes = [0] * results.count("PASS ")
         codes += [int(rc) or 1 for rc in re.findall(r"^FAIL \S+ \(exit (\d+)", results, re.M)]
-    for filelist, top, seed, *plusargs in runs if kind == "unit" else []:
+    for filelist, top, seed, *plusargs in runs if kind != "top" else []:
         log = os.path.join(folder, "%s_s%s.log" % (top, seed))
         rc = sh(sim(filelist, top, os.environ["SIM_SEED_OPT"], seed, *plusargs), folder, log)
         summary = re.findall(r"^(?:\w+: )?(\d+) passed, (\d+) failed", open(log).read(), re.M)
@@ -73,7 +86,8 @@ def prove(row, folder):
         return "waived" if row["id"] in proofs else "survived"
     proof = proofs[row["id"]]
     top, boxes, nomatch = proof["top"], proof["blackbox"].split(","), proof["nomatch"].split()
-    files = [l.strip() for l in open(os.path.join(folder, "rtl/tq_top.f")) if l.startswith("rtl/")]
+    flist = "rtl/tq_cabac.f" if row["file"].startswith("rtl/cabac/") else "rtl/tq_top.f"
+    files = [l.strip() for l in open(os.path.join(folder, flist)) if l.startswith("rtl/")]
     text = ""
     for side, base in (("gold", os.path.join(os.path.dirname(folder), "source")), ("gate", folder)):
         text += "[%s]\nread_slang -I %s/rtl/include %s --top %s %s\nprep -top %s\n\n" % (
@@ -111,7 +125,12 @@ def mutate(row, out, clips):
 
 def run(out, clips, jobs=2):
     units = os.environ.get("MUTANT_UNITS", "all").split(",")
-    rows = [row for row in read(TABLE, COLUMNS) if "all" in units or row["unit"] in units]
+    # A unit's rows join the full run once its own tests pass
+    waiting = {w["unit"]: w["reason"] for w in read(WAITING, ("unit", "reason"))}
+    rows = [row for row in read(TABLE, COLUMNS) if row["unit"] in units
+            or "all" in units and row["unit"] not in waiting]
+    for unit in sorted(waiting) if "all" in units else []:
+        print("not run: %s, %s" % (unit, waiting[unit]))
     out, clips = os.path.realpath(out), os.path.realpath(clips)
 
     # Rows copy this snapshot, so that edits made during the run do not reach them
@@ -203,7 +222,7 @@ def draw(count, kind, *files):
     """Add COUNT rows of one kind on lines of FILES that no row holds yet."""
     rows = read(TABLE, COLUMNS)
     taken = {(r["file"], r["line"]) for r in rows} | {(r["file"], r["old"]) for r in rows}
-    benches = [l.split()[0] for l in open(os.path.join(ROOT, "dv/unit/units.list")) if l[0] != "#"]
+    benches = [r[0] for r in listed(ROOT, *UNIT_LISTS)]
     lines = []
     for name in files:
         in_reset = False
@@ -231,9 +250,11 @@ def draw(count, kind, *files):
     for name, number, text, ops in shuffled(lines, "%d %s" % (first, kind))[:int(count)]:
         operator, new = shuffled(ops, "%s %d" % (name, number))[0]
         bench = [b for b in benches if name in open(os.path.join(ROOT, b)).read()]
-        added.append(["m%02d" % (first + len(added)), name, str(number), text, new,
-                      os.path.basename(name)[3:-2].split("_")[0], kind, operator,
-                      "unit:" + bench[0] if bench else "top:rand_inter"])
+        coder = name.startswith("rtl/cabac/")
+        unit = "_".join(os.path.basename(name)[3:-2].split("_")[:2 if coder else 1])
+        top = "cabac:rand_records" if coder else "top:rand_inter"
+        added.append(["m%02d" % (first + len(added)), name, str(number), text, new, unit, kind,
+                      operator, "unit:" + bench[0] if bench else top])
     with open(TABLE, "a") as handle:
         handle.writelines("\t".join(row) + "\n" for row in added)
     print("\n".join("\t".join(row) for row in added))
