@@ -4,8 +4,9 @@
 # =============================================================================
 # usage: run_tests.sh OUTDIR CLIPDIR JOBS [TEST_FILTER]
 # Unit tests come from dv/unit/units.list (filelist top seed [plusargs]), top-level
-# tests from dv/tests/regress.list (test seed [plusargs]), and the Verilator subset
-# from dv/tests/regress_vl.list. Tests named in dv/tests/known_fail.list still run;
+# tests from dv/tests/regress.list (test seed [plusargs]), the joined engine and
+# coder from dv/cabac/tests/join.list (test seed [plusargs]), and the Verilator
+# subset from dv/tests/regress_vl.list. Tests named in dv/tests/known_fail.list still run;
 # their failures are reported but do not fail the run.
 set -u
 out=$1
@@ -34,6 +35,13 @@ if [ -f dv/tests/regress.list ]; then
   grep -v '^\s*#' dv/tests/regress.list | awk 'NF' | while read -r name seed rest; do
     if [ -n "$filter" ] && [ "$name" != "$filter" ]; then continue; fi
     echo "top|${name}_s${seed}|dv/tb/tb.f|tb|$seed|+TEST=$name +CLIPDIR=$clips $rest" >>"$jobs_file"
+  done
+fi
+# engine and coder joined by the record stream (test seed [plusargs])
+if [ -f dv/cabac/tests/join.list ]; then
+  grep -v '^\s*#' dv/cabac/tests/join.list | awk 'NF' | while read -r name seed rest; do
+    if [ -n "$filter" ] && [ "$name" != "$filter" ]; then continue; fi
+    echo "top|${name}_s${seed}|dv/cabac/join/tb_join.f|tb_join|$seed|+CLIPDIR=$clips +RUNDIR=$out/${name}_s${seed} $rest" >>"$jobs_file"
   done
 fi
 if [ ! -s "$jobs_file" ]; then
