@@ -189,7 +189,7 @@ class tqc_rec_monitor;
     forever begin
       @(vif.mon_cb);
       if (!sys.mon_cb.rst_n) begin
-        tqc_report::check(!vif.mon_cb.tready, "s_rec_tready high in reset");
+        if (vif.mon_cb.tready) tqc_report::fail("s_rec_tready high in reset");
         beat_index = 0;
         continue;
       end
@@ -248,16 +248,15 @@ class tqc_nal_monitor;
     forever begin
       @(vif.rcv_cb);
       if (!sys.mon_cb.rst_n) begin
-        tqc_report::check(!vif.rcv_cb.tvalid, "m_nal_tvalid high in reset");
+        if (vif.rcv_cb.tvalid) tqc_report::fail("m_nal_tvalid high in reset");
         pending = 0;
         in_unit = 0;
         bytes.delete();
       end else begin
-        if (pending)
-          tqc_report::check(vif.rcv_cb.tvalid && vif.rcv_cb.tdata == pend_data
-                            && vif.rcv_cb.tkeep == pend_keep && vif.rcv_cb.tlast == pend_last
-                            && vif.rcv_cb.tuser == pend_user,
-                            "output beat changed or withdrawn before it transferred");
+        if (pending && !(vif.rcv_cb.tvalid && vif.rcv_cb.tdata == pend_data
+                         && vif.rcv_cb.tkeep == pend_keep && vif.rcv_cb.tlast == pend_last
+                         && vif.rcv_cb.tuser == pend_user))
+          tqc_report::fail("output beat changed or withdrawn before it transferred");
         pending = 0;
         if (vif.rcv_cb.tvalid && ready_q) take_beat();
         else if (vif.rcv_cb.tvalid) begin

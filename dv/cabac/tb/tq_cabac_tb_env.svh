@@ -212,6 +212,7 @@ class tqc_env;
   task drain(string where, bit allow_wait = 0, int limit = 400000);
     longint start = sys.cycle;
     bit [31:0] status;
+    $display("%0d: drain, %s", sys.cycle, where);
     while (!drv.idle() || (fw.entries_pending() && !allow_wait)) begin
       @(posedge sys.clk);
       if (sys.cycle - start > limit) begin

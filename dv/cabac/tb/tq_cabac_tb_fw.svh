@@ -37,6 +37,7 @@ class tqc_firmware;
   int feed_gap = 40;
   int pushes;
   int staged_words_written;
+  bit pushing;
 
   protected bit [31:0] staged[int];
 
@@ -93,7 +94,8 @@ class tqc_firmware;
     stage(TQC_R_SLICE_A, e.slice_a());
     stage(TQC_R_SLICE_B, e.slice_b());
     stage(TQC_R_SLICE_C, e.slice_c());
-    for (int w = 0; w < (e.hdr_bits + 31) / 32; w++) stage(TQC_R_HDR0 + 9'(4 * w), e.hdr_word(w));
+    for (int w = 0; w < (e.hdr_bits + 31) / 32 && w < 32; w++)
+      stage(TQC_R_HDR0 + 9'(4 * w), e.hdr_word(w));
     apb.access(1, TQC_R_PUSH, 32'(stream), 4'hF, rdata, err, waits);
     result = sb.on_push(stream, e);
     pushes++;
@@ -115,6 +117,7 @@ class tqc_firmware;
   endfunction
 
   function bit entries_pending();
+    if (pushing) return 1;
     for (int s = 0; s < 8; s++) if (pending[s].size() > 0) return 1;
     return 0;
   endfunction
@@ -129,11 +132,14 @@ class tqc_firmware;
         continue;
       end
       read(TQC_R_Q_LEVEL, level);
+
       for (int s = 0; s < 8; s++) begin
         int room = 4 - int'(level[4*s+:3]);
         while (room > 0 && pending[s].size() > 0 && feeding && sys.rst_n) begin
           int result;
+          pushing = 1;
           push(s, pending[s].pop_front(), result);
+          pushing = 0;
           tqc_report::check(result == -1, $sformatf("stream %0d: feeder push rejected by ERR bit %0d",
                                                    s, result));
           room--;

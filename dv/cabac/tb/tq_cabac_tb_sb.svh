@@ -285,7 +285,10 @@ class tqc_scoreboard;
     end
   endfunction
 
+  bit [10:0] err_seen;
+
   function void check_err(bit [10:0] value, string where);
+    err_seen = model.err | extra_err;
     tqc_report::check(value == (model.err | extra_err), $sformatf(
                       "%s: ERR 0x%03h, expected 0x%03h", where, value, model.err | extra_err));
   endfunction

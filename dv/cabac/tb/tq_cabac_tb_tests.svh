@@ -81,7 +81,7 @@ class tqc_tests;
     bit idr = need_idr[s];
     if (idr) p_pic = 0;
     pic = gen.build(s, take_tag(s), writers[s].width, writers[s].height, p_pic, idr,
-                    frame_num[s], qp, writers[s]);
+                    idr ? 0 : frame_num[s], qp, writers[s]);
     if (good) advance(s, idr);
     return pic;
   endfunction
@@ -116,6 +116,20 @@ class tqc_tests;
     end
   endtask
 
+  // until every beat is in or the input has taken none for 300 cycles
+  task wait_stuck();
+    longint beats = env.rmon.beats;
+    int still = 0;
+    while (!env.drv.idle() && still < 300) begin
+      @(posedge env.sys.clk);
+      if (env.rmon.beats == beats) still++;
+      else begin
+        still = 0;
+        beats = env.rmon.beats;
+      end
+    end
+  endtask
+
   task push_now(int s, tqc_entry_t e, int expect_result);
     int result;
     env.fw.push(s, e, result);
@@ -124,11 +138,12 @@ class tqc_tests;
                       result, expect_result));
   endtask
 
+  // drains, then checks the flags of the case against the model's
   task expect_err(bit [10:0] value, string where);
-    tqc_report::check(env.sb.model.err == value, $sformatf(
-                      "%s: model ERR 0x%03h, the case expects 0x%03h", where, env.sb.model.err,
-                      value));
     env.drain(where);
+    tqc_report::check(env.sb.err_seen == value, $sformatf(
+                      "%s: model ERR 0x%03h, the case expects 0x%03h", where, env.sb.err_seen,
+                      value));
   endtask
 
   function bit load_clips();
@@ -154,8 +169,8 @@ class tqc_tests;
     bit idr = need_idr[s];
     tqc_pic pic;
     if (idr) p_pic = 0;
-    pic = src.build(s, take_tag(s), clips[s], n, p_pic, idr, frame_num[s], qp, refs[s],
-                    writers[s]);
+    pic = src.build(s, take_tag(s), clips[s], n, p_pic, idr, idr ? 0 : frame_num[s], qp,
+                    refs[s], writers[s]);
     advance(s, idr);
     refs[s] = pic.recon;
     env.sb.feeds[s].pixels.add_frame(pic.recon.y, pic.recon.cb, pic.recon.cr);
@@ -291,11 +306,12 @@ class tqc_tests;
     env.nmon.stall = 1;
     gen.slice_pct = 0;
     pic = syn_pic(0, 1, 30, 0);
-    send(pic, 13);
+    send(pic, 2);
     marker.push_back(tqc_marker(0, pic.tag));
     send_beats(marker, 0);
-    wait_sent();
-    env.cycles(600);
+    wait_stuck();
+    tqc_report::check(env.drv.idle(), "marker did not enter with the output stalled");
+    env.cycles(300);
     env.nmon.stall = 0;
     env.drain("marker in mid-slice");
 
@@ -304,15 +320,12 @@ class tqc_tests;
     env.nmon.stall = 1;
     pic = syn_pic(0, 1, 30, 0);
     send(pic, 9);
-    wait_sent();
-    env.cycles(200);
+    wait_stuck();
     env.fw.abort(0, pic.tag);
     env.cycles(100);
     foreach (pic.records[i]) if (i >= 9) env.drv.put_record(pic.records[i].beat);
-    send_beats(marker, 0);
     marker[0] = tqc_marker(0, pic.tag);
     send_beats(marker, 0);
-    wait_sent();
     env.cycles(300);
     env.nmon.stall = 0;
     env.drain("APB abort in mid-slice");
@@ -330,7 +343,9 @@ class tqc_tests;
     for (int k = 0; k < 4; k++) begin
       pic = syn_pic(k % 2, 1, 30, 0);
       env.nmon.ready_pct = 20;
-      send(pic, urange(1, pic.records.size() - 1));
+      env.fw.queue_entries(pic.stream, pic.entries);
+      while (env.fw.entries_pending()) @(posedge env.sys.clk);
+      send(pic, urange(1, pic.records.size() - 1), 0);
       marker[0] = tqc_marker(pic.stream, pic.tag);
       send_beats(marker, 0);
       send(syn_pic(k % 2, 1));
