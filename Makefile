@@ -32,7 +32,28 @@ clips:
 	bash dv/scripts/make_clips.sh $(BUILD)/clips
 
 test: clips
-	bash dv/scripts/run_tests.sh $(BUILD)/test $(BUILD)/clips $(JOBS)
+	bash dv/scripts/run_tests.sh $(BUILD)/test $(BUILD)/clips $(JOBS); status=$$?; \
+	$(CABAC_TEST_ENV) bash dv/scripts/run_tests.sh $(BUILD)/cabac_test $(BUILD)/clips $(CABAC_JOBS) \
+	  || status=1; exit $$status
+
+# the coder's unit benches, top-level tests and Verilator build
+CABAC_JOBS     ?= 3
+CABAC_TEST_ENV  = UNITS_LIST=dv/cabac/unit/units.list REGRESS_LIST=dv/cabac/tests/regress.list \
+                  TB_F=dv/cabac/tb/tb_cabac.f TB_TOP=tb_cabac JOIN_LIST=none \
+                  VL_LIST=dv/cabac/tests/regress_vl.list NAME_PREFIX=cabac_ \
+                  SIM_RANDINIT='$(CABAC_SIM_RANDINIT)'
+
+.PHONY: cabac-test cabac-test-one cabac-perf
+cabac-test: clips
+	$(CABAC_TEST_ENV) bash dv/scripts/run_tests.sh $(BUILD)/cabac_test $(BUILD)/clips $(CABAC_JOBS)
+
+# every seed of one coder test, e.g. make cabac-test-one TEST=abort_wait
+cabac-test-one: clips
+	$(CABAC_TEST_ENV) bash dv/scripts/run_tests.sh $(BUILD)/cabac_one $(BUILD)/clips $(CABAC_JOBS) $(TEST)
+
+cabac-perf: clips
+	$(CABAC_TEST_ENV) bash dv/scripts/run_tests.sh $(BUILD)/cabac_perf $(BUILD)/clips 1 perf; \
+	status=$$?; grep -h '^perf ' $(BUILD)/cabac_perf/cabac_perf_s*.log; exit $$status
 
 # every seed of one top-level test, e.g. make test-one TEST=clip_i
 test-one: clips

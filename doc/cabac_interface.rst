@@ -355,7 +355,8 @@ All registers are 32 bits wide. Table 6 lists them. Addresses with
 an unmapped address returns zero with PSLVERR and sets ``BAD_ADDRESS``. A
 write to a read-only register or an unmapped address, or a write with any
 strobe low, is ignored with PSLVERR and sets ``BAD_ADDRESS``. Write-only
-registers read as zero without an error.
+registers read as zero without an error. Every register but ``ID`` and
+``VERSION`` resets to zero, the staging registers included.
 
 Table 6. Registers.
 
@@ -449,7 +450,8 @@ after it completes.
 
 Table 10 lists the sticky flags of ``ERR``. Each is set by the event named
 and cleared by writing 1. ``irq`` is high while any flag enabled in
-``IRQ_EN`` is set.
+``IRQ_EN`` is set, and follows a change of either register within four
+cycles.
 
 Table 10. Error flags.
 

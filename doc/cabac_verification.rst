@@ -167,3 +167,169 @@ The two simulator runs are the entries of ``dv/cabac/unit/units.list``, run
 one by one in the simulator, because no make target runs that list yet. The
 bench reads the clips from ``+CLIPDIR`` (``build/clips`` by default, which
 ``make clips`` fills) and writes its files below ``+RUNDIR``.
+
+4 Top-level testbench
+=====================
+
+The testbench ``tb_cabac`` (``dv/cabac/tb``) drives the coder RTL through its
+ports and checks every output against ``tqc_coder_model``. It is written in
+SystemVerilog classes, runs in the simulator and builds in Verilator 5.052.
+The coder's bound checkers (``dv/cabac/sva``) are compiled in, so a failed
+assertion fails the test. Table 3 lists its parts.
+
+Table 3. Parts of the testbench.
+
+================ ===========================================================
+Part             Function
+================ ===========================================================
+APB master       one access at a time; checks two wait states on every
+                 access but ``PUSH``, at most 20 on a ``PUSH``, two on a push
+                 rejected by a field or a full queue, and PSLVERR
+record driver    beats with TLAST from a queue, random TVALID gaps, hold at a
+                 beat boundary, flush at reset
+record monitor   gives every beat the coder takes to the scoreboard in the
+                 cycle it transfers; checks ``s_rec_tready`` low in reset
+NAL monitor      random TREADY and stalls; checks that a waiting beat never
+                 changes or drops, TKEEP 4'b1111 on every beat but the last,
+                 a contiguous TKEEP on the last, stream and tag constant in a
+                 unit, ``eop`` and ``discard`` on the last beat only,
+                 ``discard`` only with ``eop``, and ``m_nal_tvalid`` low in
+                 reset; assembles NAL units
+firmware         pushes entries through the staging registers, writing only
+                 the words that changed, and only while ``Q_LEVEL`` shows
+                 room; aborts pictures; reads ``LAST_*`` between two reads of
+                 ``PIC_COUNT`` at every picture end; reads and clears ``ERR``
+scoreboard       feeds the model the beats, pushes and aborts in the order
+                 the coder took them, and compares every unit (Section 2.2),
+                 ``LAST_*`` of every picture, and ``ERR``, ``Q_LEVEL``,
+                 ``STATUS``, ``PIC_COUNT`` and ``irq`` whenever the coder is
+                 idle
+decode feeds     one Annex B file per stream, with the testbench's SPS and
+                 PPS and the units of every picture that was not cut
+cycle watchdog   ends the test at ``+MAX_CYCLES`` (4,000,000 by default); every
+                 wait for the input or for an idle coder has its own limit
+================ ===========================================================
+
+The model expects the pushes, aborts and beats in the order in which the
+coder takes them. A push is given to the model in the cycle it completes and
+a beat in the cycle it transfers. Where the two meet in one cycle, Table 11
+of the interface specification gives the same outcome for either order. An
+APB abort is given to the model when its write completes, and the tests
+issue it only while the record input is idle or stalled. The model's
+``push()`` returns 0 both for an accepted push and for ``QUEUE_FULL`` (bit 0),
+so the scoreboard tells the two apart by the model's flags.
+
+Clips come from the Tambaqui-MD model as in Section 3, with a motion search
+of the testbench's own. Synthetic records are legal but not what an encoder
+would choose. Their intra modes are drawn from the modes whose samples are
+available, and the MPM flags and rem modes follow from the neighbors' modes,
+so that a decoder accepts them. Fields that the coder ignores carry random
+values, and so do levels that the coded block pattern does not cover. Their
+streams are decoded by ffmpeg with ``-err_detect explode``. A decode error,
+an ffmpeg message or a missing picture fails the test, but the decoded
+samples of synthetic records are not compared, because nothing reconstructs
+them. Clip streams are decoded and compared sample by sample with the
+Tambaqui-MD reconstruction.
+
+Every test ends with ``N passed, M failed`` and fails on a mismatch, a
+watchdog or an assertion.
+
+5 Tests
+=======
+
+Table 4 gives the top-level tests of ``dv/cabac/tests/regress.list``. ``make
+cabac-test`` runs them with the unit list, three at a time, and builds the
+testbench in Verilator to run the tests of ``regress_vl.list``. ``make test``
+runs the same after the engine's tests, and ``make cabac-test-one TEST=name``
+runs every seed of one test. The ``rand_init`` runs start every flop and
+memory of the coder from a random two-state image.
+
+Table 4. Test plan.
+
+============== ============================================ ====================
+Test           What it checks                               Rule
+============== ============================================ ====================
+clips          eight clip streams interleaved by picture,   Sections 4, 5, 6
+               I and P at QP 22, 30 and 38, several slices
+               and random SliceQPY, MB QP spread; units
+               against the model, decoded samples against
+               the Tambaqui-MD reconstruction
+rand_records   QP 0 and 51 in one row, levels near 32767,   Sections 4.3, 6.1
+               large MVDs, one-MB slices, the 64-pixel
+               width, skips at edges and in both predictor
+               cases, long bypass runs, a picture with
+               ``cabac_zero_word``; decoded without error
+rand_i16_cbp   I_16x16 MBs whose record CBP has one to      Section 4.3
+               three luma bits set; decoded without error
+abort_stall    marker and APB abort in mid-slice with the   Sections 6.2, 7
+               output stalled, late records and marker of
+               an aborted picture, marker before the start
+abort_wait     slice start with no entry, ``WAIT`` in       Sections 5.2, 7.2
+               ``STATUS``, APB abort, push of the aborted
+               tag, other streams decode
+queue_mismatch wrong first MB in slice 1 of two, three      Tables 4, 5,
+               clean pictures after, push after an abort,   Section 5.3
+               a new picture before the end of the last,
+               head entry of another tag
+queue_full     four entries and a rejected fifth,           Sections 5.1, 5.2
+               ``BAD_PARAM`` for every field limit, a wait
+               ended by a push
+framing        early and late TLAST, kinds 2 and 3, marker  Section 4.2
+               without TLAST, resynchronization
+order          MB left out or repeated, picture start not   Tables 4, 5
+               at (0,0), record of the closed picture,
+               every field check, slice after the last
+               slice, ``LAST_MISMATCH``
+hdr_max        headers of 1,024, 1,023, 1,000 and 9 bits,   Sections 5.1, 6.1
+               read back from the unescaped output
+regs           ``ID``, ``VERSION``, reset values,           Sections 8, 9
+               ``BAD_ADDRESS`` cases, stored bits, strobes,
+               W1C, ``IRQ_EN`` and ``irq``
+reset_mid      reset with records flowing and a unit half   Section 3
+               sent, an access and a record beat in the
+               first cycle after reset, pictures after it
+rand_init      random initial state, reset values, pictures Section 3
+perf           Table 12 on the clips (Section 6)            Section 11
+============== ============================================ ====================
+
+The ``irq`` checks allow four cycles between a change of ``ERR`` or
+``IRQ_EN`` and the pin. The bytes of a cut unit after its start code, and
+``LAST_BINS`` and ``LAST_BYTES`` of a cut picture, are not checked, as the
+specification leaves them open. Every picture is checked for its
+``LAST_PIC``, and only when ``PIC_COUNT`` read the same before and after.
+
+6 Performance
+=============
+
+The ``perf`` test sends the clips at QP 22, 30 and 38, eight I pictures and
+then eight P pictures per QP, two slices each, with no gap on the record
+input and no backpressure, once every entry of the sixteen pictures is
+queued.
+Bins are counted at the token handshake between sequencer and arithmetic
+coder (``se_tok_valid``, ``ae_se_ready``), the only internal signals the
+testbench reads. An MB ends at its ``end_of_slice_flag`` bin. An MB is timed
+from the end of the MB before it in its slice, or from its first bin when it
+starts the slice, and the target is the larger of its bins and 112, plus 16.
+A slice start is timed from the later of the last bin of the slice before
+and the last beat of the slice's first record to the first bin, against the
+header's 32-bit words plus 64. Bytes per MB count every output byte.
+
+Table 5 gives the figures of ``make cabac-perf`` (seed 1).
+
+Table 5. Cycles per MB.
+
+====== ==== ======= ======== ========= ============ ========= ============
+Type   QP   MBs     Bins/MB  Bytes/MB  Cycles/MB    MBs over  Worst slice
+                                                              start
+====== ==== ======= ======== ========= ============ ========= ============
+I      22   120     1277.9   121.3     1288.7       16        13
+P      22   120     709.0    65.7      744.4        6         13
+I      30   120     715.5    77.6      724.2        14        13
+P      30   120     386.7    41.4      418.8        6         13
+I      38   120     421.5    48.6      430.2        10        13
+P      38   120     233.6    28.1      263.4        6         13
+====== ==== ======= ======== ========= ============ ========= ============
+
+Every slice start meets its target. The per-MB target is missed: the first
+MB of a slice takes its bins plus about 35 cycles, and a few MBs are up to
+226 cycles over their target. The test is listed in ``dv/tests/known_fail.list``.

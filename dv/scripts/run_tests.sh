@@ -7,7 +7,10 @@
 # tests from dv/tests/regress.list (test seed [plusargs]), the joined engine and
 # coder from dv/cabac/tests/join.list (test seed [plusargs]), and the Verilator
 # subset from dv/tests/regress_vl.list. Tests named in dv/tests/known_fail.list still run;
-# their failures are reported but do not fail the run.
+# their failures are reported but do not fail the run. UNITS_LIST, REGRESS_LIST, TB_F,
+# TB_TOP, JOIN_LIST and VL_LIST name other lists and testbench (the coder's, say), and
+# NAME_PREFIX goes before their test names in the results and known_fail.list.
+
 set -u
 out=$1
 clips=$(realpath -m "$2")
@@ -21,25 +24,33 @@ out=$(realpath "$out")
 : "${SIM:?simulator command not set (include tools/tools.mk)}"
 : "${SIM_TOP_OPT:?}" "${SIM_SEED_OPT:?}"
 
+units_list=${UNITS_LIST:-dv/unit/units.list}
+regress_list=${REGRESS_LIST:-dv/tests/regress.list}
+tb_f=${TB_F:-dv/tb/tb.f}
+tb_top=${TB_TOP:-tb}
+join_list=${JOIN_LIST:-dv/cabac/tests/join.list}
+vl_list=${VL_LIST:-dv/tests/regress_vl.list}
+prefix=${NAME_PREFIX:-}
+
 known=$(grep -v '^\s*#' dv/tests/known_fail.list 2>/dev/null | awk 'NF{print $1}' | sort -u)
 
 # one job line: kind|name|filelist|top|seed|plusargs
 jobs_file=$out/jobs.txt
 : >"$jobs_file"
-if [ -z "$filter" ] && [ -f dv/unit/units.list ]; then
-  grep -v '^\s*#' dv/unit/units.list | awk 'NF' | while read -r fl top seed rest; do
+if [ -z "$filter" ] && [ -f "$units_list" ]; then
+  grep -v '^\s*#' "$units_list" | awk 'NF' | while read -r fl top seed rest; do
     echo "unit|${top}_s${seed}|$fl|$top|$seed|$rest" >>"$jobs_file"
   done
 fi
-if [ -f dv/tests/regress.list ]; then
-  grep -v '^\s*#' dv/tests/regress.list | awk 'NF' | while read -r name seed rest; do
+if [ -f "$regress_list" ]; then
+  grep -v '^\s*#' "$regress_list" | awk 'NF' | while read -r name seed rest; do
     if [ -n "$filter" ] && [ "$name" != "$filter" ]; then continue; fi
-    echo "top|${name}_s${seed}|dv/tb/tb.f|tb|$seed|+TEST=$name +CLIPDIR=$clips $rest" >>"$jobs_file"
+    echo "top|${prefix}${name}_s${seed}|$tb_f|$tb_top|$seed|+TEST=$name +CLIPDIR=$clips +RUNDIR=$out/${prefix}${name}_s${seed} $rest" >>"$jobs_file"
   done
 fi
 # engine and coder joined by the record stream (test seed [plusargs])
-if [ -f dv/cabac/tests/join.list ]; then
-  grep -v '^\s*#' dv/cabac/tests/join.list | awk 'NF' | while read -r name seed rest; do
+if [ -f "$join_list" ]; then
+  grep -v '^\s*#' "$join_list" | awk 'NF' | while read -r name seed rest; do
     if [ -n "$filter" ] && [ "$name" != "$filter" ]; then continue; fi
     echo "top|${name}_s${seed}|dv/cabac/join/tb_join.f|tb_join|$seed|+CLIPDIR=$clips +RUNDIR=$out/${name}_s${seed} $rest" >>"$jobs_file"
   done
@@ -76,21 +87,22 @@ export OUT=$out
 xargs -a "$jobs_file" -d '\n' -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} | tee "$out/results.txt"
 
 # Verilator builds and runs the same testbench
-if [ -z "$filter" ] && [ -f dv/tests/regress_vl.list ]; then
+if [ -z "$filter" ] && [ -f "$vl_list" ]; then
   vdir=$out/vl
   mkdir -p "$vdir"
   if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" \
-      -f dv/tb/tb.f --top-module tb -Mdir "$vdir" -o tb >"$vdir/build.log" 2>&1; then
-    grep -v '^\s*#' dv/tests/regress_vl.list | awk 'NF' | while read -r name seed rest; do
+      -f "$tb_f" --top-module "$tb_top" -Mdir "$vdir" -o tb >"$vdir/build.log" 2>&1; then
+    grep -v '^\s*#' "$vl_list" | awk 'NF' | while read -r name seed rest; do
       log=$vdir/${name}_s$seed.log
       # shellcheck disable=SC2086
-      timeout 1200 "$vdir/tb" +verilator+seed+"$seed" +TEST="$name" +CLIPDIR="$clips" $rest \
+      timeout 1200 "$vdir/tb" +verilator+seed+"$seed" +TEST="$name" +CLIPDIR="$clips" \
+        +RUNDIR="$vdir/${name}_s$seed" $rest \
         >"$log" 2>&1
       rc=$?
       if [ $rc -eq 0 ] && grep -qE '^([A-Za-z_]+: )?[1-9][0-9]* passed, 0 failed' "$log"; then
-        echo "PASS vl_${name}_s$seed"
+        echo "PASS vl_${prefix}${name}_s$seed"
       else
-        echo "FAIL vl_${name}_s$seed (exit $rc) log: $log"
+        echo "FAIL vl_${prefix}${name}_s$seed (exit $rc) log: $log"
       fi
     done | tee -a "$out/results.txt"
   else

@@ -39,6 +39,7 @@ class tqc_perf;
   protected longint prev_end_at;
   protected longint slice_end_at;
   protected int mb_bins;
+  protected int mb_in_slice;
 
   function new(virtual tqc_sys_if sys, tqc_rec_monitor rmon);
     this.sys  = sys;
@@ -67,10 +68,12 @@ class tqc_perf;
     if (int'(cycles) - target > worst_margin) worst_margin = int'(cycles) - target;
     if (cycles > target) begin
       mb_fails++;
-      if (mb_fails <= 5)
-        $display("perf: MB of %0d bins took %0d cycles, target %0d", mb_bins, cycles, target);
+      if (mb_fails <= 8)
+        $display("perf: MB %0d of slice %0d, %0d bins, took %0d cycles, target %0d", mb_in_slice,
+                 slice_index - 1, mb_bins, cycles, target);
     end
     prev_end_at = end_at;
+    mb_in_slice++;
     first_in_slice = 0;
     in_mb = 0;
     mb_bins = 0;
@@ -121,6 +124,7 @@ class tqc_perf;
             slice_index++;
             slice_pending = 0;
             first_in_slice = 1;
+            mb_in_slice = 0;
             in_mb = 1;
             mb_first_at = sys.cycle;
           end else if (prev_term && (ctx inside {[3 : 5], [11 : 13]}) && mode != 2) begin
