@@ -172,15 +172,16 @@ package tq_join_pkg;
   // The coder drives TREADY, so this tap only samples. Each record goes to
   // the engine scoreboard, to the expected pictures and to the coder model.
   class tqj_rec_tap;
-    virtual tq_join_link_if #(128)         vif;
-    virtual tq_sys_if                      sys;
-    tq_env                                 env;
-    tqc_coder_model                        model;
-    tqj_recon                              recon;
-    bit                            [127:0] partial      [$];
-    longint                                records;
-    longint                                beats;
-    longint                                stall_cycles;
+    virtual tq_join_link_if #(128) vif;
+    virtual tq_sys_if sys;
+    tq_env env;
+    tqc_coder_model model;
+    tqj_recon recon;
+    bit [127:0] partial[$];
+    longint records;
+    longint beats;
+    longint stall_cycles;
+    int moving_skips;  // P_16x16, zero CBP, nonzero MV equal to its predictor
 
     function new(virtual tq_join_link_if #(128) vif, tq_env env, tqc_coder_model model,
                  tqj_recon recon);
@@ -206,6 +207,9 @@ package tq_join_pkg;
       tq_sb_entry e = null;
 
       if (record[0][1:0] == 2'd0) begin
+        if (record[0][38:36] == 3'd0 && record[0][52:47] == 6'd0 && record[3][27:0] != 0 &&
+            record[4][29:0] == 0)
+          moving_skips++;
         e = entry_of(record[0]);
         if (e == null)
           tq_tb_report::note_fail({"record with no MB outstanding: ", tq_decode::header(record[0])
@@ -352,9 +356,10 @@ package tq_join_pkg;
     // streams and their clips
     int count = 3;
     int streams[3];
-    string clip_names[3] = '{"testsrc2_64x48", "mandelbrot_96x32", "noise_80x64"};
-    int clip_w[3] = '{64, 96, 80};
-    int clip_h[3] = '{48, 32, 64};
+    string clip_names[3] = '{"testsrc2_64x48", "mandelbrot_80x64", "noise_80x64"};
+    int clip_w[3] = '{64, 80, 80};
+    int clip_h[3] = '{48, 64, 64};
+    bit panned[3] = '{0, 1, 0};
     int cb_offset[3] = '{0, 3, -4};
     int cr_offset[3] = '{0, -2, 5};
     tq_clip clips[3];
@@ -438,6 +443,39 @@ package tq_join_pkg;
       return ok;
     endfunction
 
+    // First frame of a clip moved by (dx, dy) pixels, edges repeated. Whole
+    // MBs then move together, so that P_16x16 MBs meet neighbors with the
+    // same nonzero MV, which the clips alone rarely give.
+    function tq_picture pan_picture(tq_clip clip, int dx, int dy, int stream, int tag,
+                                    tq_bank_cfg cfg);
+      tq_picture pic = new();
+      int        w = clip.width;
+      int        h = clip.height;
+      pic.stream = stream;
+      pic.tag    = tag;
+      pic.cfg    = cfg;
+      for (int mby = 0; mby < h / 16; mby++)
+      for (int mbx = 0; mbx < w / 16; mbx++) begin
+        tq_mb_in mb = tq_stim::new_mb(stream, tag, mbx, mby);
+        for (int r = 0; r < 16; r++)
+        for (int c = 0; c < 16; c++)
+        mb.y[16*r+c] =
+            clip.data[tq_frame::clamp(16*mby+r-dy, h-1)*w+tq_frame::clamp(16*mbx+c-dx, w-1)];
+        for (int r = 0; r < 8; r++)
+        for (int c = 0; c < 8; c++) begin
+          int at = tq_frame::clamp(
+              8 * mby + r - dy / 2, h / 2 - 1
+          ) * (w / 2) + tq_frame::clamp(
+              8 * mbx + c - dx / 2, w / 2 - 1
+          );
+          mb.cb[8*r+c] = clip.data[w*h+at];
+          mb.cr[8*r+c] = clip.data[w*h+w*h/4+at];
+        end
+        pic.mbs.push_back(mb);
+      end
+      return pic;
+    endfunction
+
     // The previous picture of the stream must have left the pixel output, so
     // that it can serve as the reference and the frame store takes the next.
     task wait_previous(int s);
@@ -481,7 +519,8 @@ package tq_join_pkg;
       cfg.cb_qp_offset = cb_offset[k];
       cfg.cr_qp_offset = cr_offset[k];
       tag              = env.next_tag(s);
-      pic              = clips[k].picture(n % clips[k].frames, s, tag, cfg);
+      if (panned[k]) pic = pan_picture(clips[k], 2 * n, -2 * n, s, tag, cfg);
+      else pic = clips[k].picture(n % clips[k].frames, s, tag, cfg);
 
       // at least two slices, then random starts and QP steps
       tq_stim::randomize_slices(pic, slice_pct);
@@ -739,7 +778,9 @@ package tq_join_pkg;
       $display(
           "join: %0d records over the link, %0d cycles stalled by the coder; %0d pushes, queue level up to %0d, %0d status polls saw WAIT",
           tap.records, tap.stall_cycles, cfw.pushes, cfw.max_level, cfw.waits_seen);
-      $display("join: motion estimator %0d MBs, %0d candidates", me.mbs, me.candidates);
+      $display(
+          "join: motion estimator %0d MBs, %0d candidates; %0d P_16x16 MBs with no residual and a nonzero MV equal to its predictor",
+          me.mbs, me.candidates, tap.moving_skips);
     endtask
   endclass
 
