@@ -55,7 +55,8 @@ def test(name, folder, clips):
     runs = [r for r in listed(folder, *UNIT_LISTS) if r[0] == name] if kind == "unit" else [
         ["dv/tb/tb.f", "tb"]]
     if kind == "cabac":
-        runs = [list(CABAC_BENCH) + [r[1], "+TEST=" + name, "+CLIPDIR=" + clips] + r[2:]
+        runs = [list(CABAC_BENCH) + [r[1], "+TEST=" + name, "+CLIPDIR=" + clips,
+                "+RUNDIR=%s/%s_s%s" % (folder, name, r[1])] + r[2:]
                 for r in listed(folder, CABAC_TESTS) if r[0] == name]
     build = sim(runs[0][0], runs[0][1], *os.environ["SIM_BUILD_OPT"].split()) if runs else None
     if not build or sh(build, folder, os.path.join(folder, "build.log")) != 0:
@@ -69,6 +70,8 @@ def test(name, folder, clips):
         codes = [0] * results.count("PASS ")
         codes += [int(rc) or 1 for rc in re.findall(r"^FAIL \S+ \(exit (\d+)", results, re.M)]
     for filelist, top, seed, *plusargs in runs if kind != "top" else []:
+        if "+RANDINIT" in plusargs:
+            plusargs += os.environ["CABAC_SIM_RANDINIT"].replace("@SEED@", seed).split()
         log = os.path.join(folder, "%s_s%s.log" % (top, seed))
         rc = sh(sim(filelist, top, os.environ["SIM_SEED_OPT"], seed, *plusargs), folder, log)
         summary = re.findall(r"^(?:\w+: )?(\d+) passed, (\d+) failed", open(log).read(), re.M)
