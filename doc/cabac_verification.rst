@@ -163,8 +163,8 @@ Seed    Options                        Result
 2       Verilator, default options     1522 passed, 0 failed
 ======= ============================== =================================
 
-The two simulator runs are the entries of ``dv/cabac/unit/units.list``, run
-one by one in the simulator, because no make target runs that list yet. The
+The two simulator runs are the entries of ``dv/cabac/unit/units.list``,
+which ``make cabac-test`` runs with the coder's other unit benches. The
 bench reads the clips from ``+CLIPDIR`` (``build/clips`` by default, which
 ``make clips`` fills) and writes its files below ``+RUNDIR``.
 
@@ -333,3 +333,41 @@ P      38   120     233.6    28.1      263.4        6         13
 Every slice start meets its target. The per-MB target is missed: the first
 MB of a slice takes its bins plus about 35 cycles, and a few MBs are up to
 226 cycles over their target. The test is listed in ``dv/tests/known_fail.list``.
+
+7 Engine and coder joined
+=========================
+
+The test ``tb_join`` (``dv/cabac/join``) joins the Tambaqui-MD RTL and the
+coder RTL as in the chip pipe, with the record output of ``tq_top`` on the
+record input of ``tq_cabac``. It reuses the Tambaqui-MD testbench (firmware,
+source and candidate drivers, motion estimator, frame store and scoreboard
+against its model) and takes the pixel output with random backpressure. A
+second APB master pushes each slice's header, written by ``tqc_h264_writer``,
+while the stream's queue has room, ahead of the slice's records. The NAL
+output has random backpressure and stalls. Three streams carry testsrc2 and
+noise clips and a mandelbrot frame that pans by two pixels a picture, so that
+skipped MBs also meet a nonzero MV predictor. They are interleaved by picture,
+four pictures each in I and P at QP 22, 30 and 38, with at least two slices a
+picture and Cb and Cr QP offsets that differ per stream.
+
+Every NAL unit must equal the coder model's unit for the same records and
+pushes, byte for byte. Each stream's Annex B file is decoded by ffmpeg and
+every sample must equal the reconstruction of the Tambaqui-MD model, which
+the scoreboard checks against the pixel output of ``tq_top``. A missing
+ffmpeg fails the test. At the end ``ERR``, ``STATUS``, ``Q_LEVEL``,
+``PIC_COUNT`` and the ``LAST_*`` registers are read back, and ``irq`` must
+stay low with every flag enabled. The runs are listed in
+``dv/cabac/tests/join.list`` and run by ``make test`` or
+``make test-one TEST=join``.
+
+Table 6 gives the runs.
+
+Table 6. Joined test runs.
+
+======= ============================================ ==========================
+Seed    Options                                      Result
+======= ============================================ ==========================
+1       (default)                                    44675 passed, 0 failed
+2       ``+SLICES=35 +NAL_READY=40 +NAL_STALL=5``    (pending)
+        ``+PIX_READY=50``
+======= ============================================ ==========================

@@ -134,19 +134,18 @@ endfunction
 // -----------------------------------------------------------------------------
 // Synthetic MB header
 // -----------------------------------------------------------------------------
+// The type is drawn as a roll and mapped after randomize(), because
+// Verilator finds a dist under an implication unsatisfiable.
 class tqc_syn_mb;
-  rand int mb_type;
+  rand int roll;
   rand int qp;
   rand int cbp_luma;
   rand int cbp_chroma;
+  int mb_type;
   bit p_pic;
   int base_qp;
 
-  constraint c_type {
-    mb_type inside {[0 : 5]};
-    !p_pic -> mb_type inside {4, 5};
-    mb_type dist {0 := 4, [1 : 3] := 3, 4 := 2, 5 := 2};
-  }
+  constraint c_type {roll inside {[0 : 11]};}
   constraint c_qp {
     qp inside {[0 : 51]};
     qp >= base_qp - 4;
@@ -157,6 +156,11 @@ class tqc_syn_mb;
     cbp_chroma inside {[0 : 2]};
     cbp_luma dist {0 := 2, 15 := 2, [1 : 14] := 6};
   }
+
+  function void post_randomize();
+    int p_types[12] = '{0, 0, 0, 0, 1, 2, 3, 3, 4, 4, 5, 5};
+    mb_type = p_pic ? p_types[roll] : 4 + roll % 2;
+  endfunction
 endclass
 
 // -----------------------------------------------------------------------------

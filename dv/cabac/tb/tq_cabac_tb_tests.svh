@@ -338,10 +338,12 @@ class tqc_tests;
     send_beats(marker, 0);
     env.drain("marker before the start");
 
-    // random stalls and aborts between clean pictures
-    gen.slice_pct = 15;
+    // random stalls and aborts between clean pictures; the aborted picture
+    // has one slice, so that its entry is in before the marker
     for (int k = 0; k < 4; k++) begin
+      gen.slice_pct = 0;
       pic = syn_pic(k % 2, 1, 30, 0);
+      gen.slice_pct = 15;
       env.nmon.ready_pct = 20;
       env.fw.queue_entries(pic.stream, pic.entries);
       while (env.fw.entries_pending()) @(posedge env.sys.clk);
