@@ -102,19 +102,24 @@ module tq_cabac_nal (
   // ---------------------------------------------------------------------------
   // Group generator
   // ---------------------------------------------------------------------------
-  localparam [2:0] G_IDLE = 3'd0;
-  localparam [2:0] G_HWAIT = 3'd1;
-  localparam [2:0] G_HDR = 3'd2;
-  localparam [2:0] G_ZWAIT = 3'd3;
-  localparam [2:0] G_ZCALC = 3'd4;
-  localparam [2:0] G_ZDIFF = 3'd5;
-  localparam [2:0] G_ZLOOP = 3'd6;
-  localparam [2:0] G_DRAIN = 3'd7;
+  localparam [3:0] G_IDLE = 4'd0;
+  localparam [3:0] G_HWAIT = 4'd1;
+  localparam [3:0] G_HDR = 4'd2;
+  localparam [3:0] G_ZWAIT = 4'd3;
+  localparam [3:0] G_ZCALC = 4'd4;
+  localparam [3:0] G_ZDIFF = 4'd5;
+  localparam [3:0] G_ZLOOP = 4'd6;
+  localparam [3:0] G_DRAIN = 4'd7;
+  localparam [3:0] G_ZSUB = 4'd8;
   localparam [31:0] START_CODE = 32'h0100_0000;  // 00 00 00 01, first byte in 7:0
   localparam integer REMAIN_W = 40;
   localparam [REMAIN_W-1:0] ZERO_WORD_COST = 96;  // 3 bytes x 32
+  localparam integer REM_HI_W = REMAIN_W - 11;
+  localparam [11:0] REM_HALF = 12'd2048;
+  localparam [11:0] REM_STEP = ZERO_WORD_COST[11:0];
+  localparam [11:0] REM_BIAS = REM_HALF + REM_STEP;
 
-  reg  [           2:0] gen_state_q;
+  reg  [           3:0] gen_state_q;
   reg                   nal_open_q;
   reg                   pic_open_q;
   reg  [           2:0] stream_q;
@@ -138,14 +143,30 @@ module tq_cabac_nal (
   reg  [          15:0] zero_words_q;
   reg  [ TQC_MBS_W-1:0] mbs_q;
   reg  [          24:0] mbs288_q;
+  reg  [          25:0] mbs_bias_q;
+  reg  [          16:0] three_lo_q;
+  reg                   three_carry_q;
+  reg  [          14:0] bins_hi_q;
+  reg  [          15:0] bins_hi2_q;
   reg  [          33:0] three_bins_q;
   reg  [          37:0] rhs_q;
-  reg  [  REMAIN_W-1:0] remain_q;
+  reg  [          38:0] rhs_word_q;
+  reg                   remain_pos_q;
+  reg  [  REM_HI_W-1:0] rem_hi_q;
+  reg  [          11:0] rem_lo_q;
+  reg  [          14:0] rem_hi_m1_lo_q;
+  reg                   rem_hi_borrow_q;
+  reg  [          13:0] rem_hi_top_q;
+  reg  [  REM_HI_W-1:0] rem_hi_m1_q;
+  reg                   limit_over_q;
+  reg  [  REMAIN_W-1:0] limit_diff_q;
 
   // group register
   reg                   g_valid_q;
   reg  [           2:0] g_count_q;
   reg  [          31:0] g_bytes_q;
+  reg  [           3:0] g_zero_q;
+  reg  [           3:0] g_small_q;
   reg                   g_escape_q;
   reg                   g_first_q;
   reg                   g_last_q;
@@ -155,6 +176,9 @@ module tq_cabac_nal (
   reg  [           3:0] g_tag_q;
 
   wire                  advance;
+  wire                  x_valid;
+  reg                   rep_pending_q;
+  reg                   eop_load_q;
   wire                  eop_load;
   wire                  eop_discard;
   wire                  out_idle;
@@ -186,7 +210,16 @@ module tq_cabac_nal (
   wire [31:0] hdr_fill = hdr_last ? (hdr_word | hdr_mask_q) : hdr_word;
   wire [31:0] hdr_group = {hdr_fill[7:0], hdr_fill[15:8], hdr_fill[23:16], hdr_fill[31:24]};
   wire        hdr_more_lines = (hdr_line_q <= {1'b0, hdr_last_word_q[4:2]});
-  wire        remain_pos = !remain_q[REMAIN_W-1] && (remain_q != {REMAIN_W{1'b0}});
+  // The remainder after the word being sent is hi x 2048 + lo, with lo kept
+  // between 0 and 4095. A word takes 96 from lo, and 2048 moves down from hi
+  // when lo would go below zero. That happens 20 words apart or more, so hi - 1
+  // is ready in rem_hi_m1_q, which takes two cycles after hi changes.
+  wire        rem_hi_pos = !rem_hi_q[REM_HI_W-1] && (rem_hi_q != {REM_HI_W{1'b0}});
+  wire        rem_hi_zero = (rem_hi_q == {REM_HI_W{1'b0}});
+  wire        rem_hi_minus1 = &rem_hi_q;
+  wire        next_pos = rem_hi_pos || (rem_hi_zero && (rem_lo_q != 12'd0)) ||
+      (rem_hi_minus1 && (rem_lo_q > REM_HALF));
+  wire        rem_borrow = (rem_lo_q < REM_STEP);
 
   // token intake
   wire        idle_take = (gen_state_q == G_IDLE) && tok_valid && advance;
@@ -212,7 +245,9 @@ module tq_cabac_nal (
       bins_q           <= {TQC_BINS_W{1'b0}};
       zero_words_q     <= 16'd0;
       mbs_q            <= {TQC_MBS_W{1'b0}};
-      remain_q         <= {REMAIN_W{1'b0}};
+      remain_pos_q     <= 1'b0;
+      rem_hi_q         <= {REM_HI_W{1'b0}};
+      rem_lo_q         <= 12'd0;
       g_valid_q        <= 1'b0;
       g_count_q        <= 3'd0;
       g_escape_q       <= 1'b0;
@@ -343,18 +378,25 @@ module tq_cabac_nal (
 
         // zero words wait until every byte before them is counted
         G_ZWAIT: begin
-          if (!g_valid_q) begin
+          if (!g_valid_q && !x_valid) begin
             gen_state_q <= G_ZCALC;
           end
         end
 
         G_ZCALC: begin
+          gen_state_q <= G_ZSUB;
+        end
+
+        G_ZSUB: begin
           gen_state_q <= G_ZDIFF;
         end
 
+        // the loop tests the remainder ahead of the word it emits
         G_ZDIFF: begin
-          remain_q    <= {6'd0, three_bins_q} - {2'd0, rhs_q};
-          gen_state_q <= G_ZLOOP;
+          remain_pos_q  <= limit_over_q;
+          rem_hi_q      <= limit_diff_q[REMAIN_W-1:11];
+          rem_lo_q      <= {1'b1, limit_diff_q[10:0]};
+          gen_state_q   <= G_ZLOOP;
         end
 
         G_ZLOOP: begin
@@ -366,11 +408,17 @@ module tq_cabac_nal (
             g_discard_q <= 1'b0;
             g_stream_q  <= stream_q;
             g_tag_q     <= tag_q;
-            if (remain_pos) begin
-              g_count_q    <= 3'd2;
-              g_last_q     <= 1'b0;
-              remain_q     <= remain_q - ZERO_WORD_COST;
-              zero_words_q <= zero_words_q + 16'd1;
+            if (remain_pos_q) begin
+              g_count_q     <= 3'd2;
+              g_last_q      <= 1'b0;
+              remain_pos_q  <= next_pos;
+              if (rem_borrow) begin
+                rem_hi_q <= rem_hi_m1_q;
+                rem_lo_q <= rem_lo_q + (REM_HALF - REM_STEP);
+              end else begin
+                rem_lo_q <= rem_lo_q - REM_STEP;
+              end
+              zero_words_q  <= zero_words_q + 16'd1;
             end else begin
               g_count_q   <= 3'd0;
               g_last_q    <= 1'b1;
@@ -392,24 +440,58 @@ module tq_cabac_nal (
     end
   end
 
+  // The byte classes that emulation prevention looks at are kept beside the
+  // group, so that its escape chain starts from flops.
+  reg [31:0] g_bytes_d;
+  integer    j;
+
+  always @(*) begin
+    g_bytes_d = 32'd0;
+    if (gen_state_q == G_HDR) begin
+      g_bytes_d = hdr_group;
+    end else if (idle_take && tok_kind == TQC_AE_DATA) begin
+      g_bytes_d = data_bytes;
+    end else if (idle_take && (tok_kind == TQC_AE_SLICE || tok_kind == TQC_AE_CUT)) begin
+      g_bytes_d = START_CODE;
+    end
+  end
+
   always @(posedge clk) begin
     if (advance && (gen_state_q == G_HDR || gen_state_q == G_ZLOOP || idle_take)) begin
-      g_bytes_q <= 32'd0;
-      if (gen_state_q == G_HDR) begin
-        g_bytes_q <= hdr_group;
-      end else if (idle_take && tok_kind == TQC_AE_DATA) begin
-        g_bytes_q <= data_bytes;
-      end else if (idle_take && (tok_kind == TQC_AE_SLICE || tok_kind == TQC_AE_CUT)) begin
-        g_bytes_q <= START_CODE;
+      g_bytes_q <= g_bytes_d;
+      for (j = 0; j < 4; j = j + 1) begin
+        g_zero_q[j]  <= (g_bytes_d[8*j+:8] == 8'h00);
+        g_small_q[j] <= (g_bytes_d[8*j+:8] <= 8'h03);
       end
     end
   end
 
   // bin-count limit, 3 x bins against 32 x bytes + 288 x MBs
+  // Three times the bins is added in two halves over two cycles, and the
+  // difference takes a third. The limit is looked at no earlier than the
+  // fourth cycle after the last bins and bytes are counted. The difference is
+  // taken after one word and less a bias of 2048, so that it loads the split
+  // remainder with no add.
+  wire [17:0] three_lo = {1'b0, bins_q[16:0]} + {1'b0, bins_q[15:0], 1'b0};
+
   always @(posedge clk) begin
-    mbs288_q     <= {1'b0, mbs_q, 8'd0} + {4'd0, mbs_q, 5'd0};
-    three_bins_q <= {2'd0, bins_q} + {1'd0, bins_q, 1'b0};
-    rhs_q        <= {1'b0, pic_bytes, 5'd0} + {13'd0, mbs288_q};
+    mbs288_q      <= {1'b0, mbs_q, 8'd0} + {4'd0, mbs_q, 5'd0};
+    mbs_bias_q    <= {1'b0, mbs288_q} + {14'd0, REM_BIAS};
+    three_lo_q    <= three_lo[16:0];
+    three_carry_q <= three_lo[17];
+    bins_hi_q     <= bins_q[31:17];
+    bins_hi2_q    <= bins_q[31:16];
+    three_bins_q  <= {{2'd0, bins_hi_q} + {1'b0, bins_hi2_q} + {16'd0, three_carry_q}, three_lo_q};
+    rhs_q         <= {1'b0, pic_bytes, 5'd0} + {13'd0, mbs288_q};
+    rhs_word_q    <= {2'b0, pic_bytes, 5'd0} + {13'd0, mbs_bias_q};
+    limit_over_q  <= ({4'd0, three_bins_q} > rhs_q);
+    limit_diff_q  <= {6'd0, three_bins_q} - {1'b0, rhs_word_q};
+  end
+
+  always @(posedge clk) begin
+    {rem_hi_borrow_q, rem_hi_m1_lo_q} <= {1'b0, rem_hi_q[14:0]} - 16'd1;
+    rem_hi_top_q   <= rem_hi_q[REM_HI_W-1:15];
+    rem_hi_m1_q    <= {rem_hi_top_q - {13'd0, rem_hi_borrow_q}, rem_hi_m1_lo_q};
   end
 
   assign nal_hdr_rd_valid = rd_valid_q;
@@ -436,6 +518,8 @@ module tq_cabac_nal (
       .g_valid    (g_valid_q),
       .g_count    (g_count_q),
       .g_bytes    (g_bytes_q),
+      .g_zero     (g_zero_q),
+      .g_small    (g_small_q),
       .g_escape   (g_escape_q),
       .g_first    (g_first_q),
       .g_last     (g_last_q),
@@ -443,6 +527,7 @@ module tq_cabac_nal (
       .g_discard  (g_discard_q),
       .g_stream   (g_stream_q),
       .g_tag      (g_tag_q),
+      .x_valid    (x_valid),
       .e_valid_q  (e_valid),
       .e_count_q  (e_count),
       .e_bytes_q  (e_bytes),
@@ -461,6 +546,7 @@ module tq_cabac_nal (
       .idle        (out_idle),
       .eop_load    (eop_load),
       .eop_discard (eop_discard),
+      .eop_hold    (rep_pending_q || eop_load_q),
       .e_valid     (e_valid),
       .e_count     (e_count),
       .e_bytes     (e_bytes),
@@ -480,9 +566,10 @@ module tq_cabac_nal (
   // ---------------------------------------------------------------------------
   // Picture report and busy
   // ---------------------------------------------------------------------------
-  // The counts are taken when the last beat is loaded and reported once it
-  // has transferred. The generator waits in G_DRAIN until then.
-  reg rep_pending_q;
+  // The counts are taken the cycle after the last beat is loaded and reported
+  // once it has transferred. The generator waits in G_DRAIN until the load,
+  // and no count changes in the cycle after it. The beat may transfer in the
+  // same cycle as the counts are taken.
   reg pic_valid_q;
   reg [2:0] pic_stream_q;
   reg [3:0] pic_tag_q;
@@ -497,6 +584,7 @@ module tq_cabac_nal (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rep_pending_q    <= 1'b0;
+      eop_load_q       <= 1'b0;
       pic_valid_q      <= 1'b0;
       pic_stream_q     <= 3'd0;
       pic_tag_q        <= 4'd0;
@@ -507,8 +595,9 @@ module tq_cabac_nal (
       busy_q           <= 1'b0;
     end else begin
       pic_valid_q <= eop_transfer;
-      if (eop_load) begin
-        rep_pending_q    <= 1'b1;
+      eop_load_q  <= eop_load;
+      if (eop_load_q) begin
+        rep_pending_q    <= !eop_transfer;
         pic_stream_q     <= stream_q;
         pic_tag_q        <= tag_q;
         pic_discard_q    <= eop_discard;
@@ -518,8 +607,8 @@ module tq_cabac_nal (
       end else if (eop_transfer) begin
         rep_pending_q <= 1'b0;
       end
-      busy_q <= tok_valid || (gen_state_q != G_IDLE) || nal_open_q || g_valid_q || e_valid ||
-          !out_idle || rep_pending_q;
+      busy_q <= tok_valid || (gen_state_q != G_IDLE) || nal_open_q || g_valid_q || x_valid ||
+          e_valid || !out_idle || rep_pending_q || eop_load_q;
     end
   end
 

@@ -10,6 +10,8 @@ module tq_cabac_nal_ep (
     input  wire        g_valid,
     input  wire [ 2:0] g_count,
     input  wire [31:0] g_bytes,
+    input  wire [ 3:0] g_zero,
+    input  wire [ 3:0] g_small,
     input  wire        g_escape,
     input  wire        g_first,
     input  wire        g_last,
@@ -26,39 +28,34 @@ module tq_cabac_nal_ep (
     output reg         e_discard_q,
     output reg  [ 2:0] e_stream_q,
     output reg  [ 3:0] e_tag_q,
+    output wire        x_valid,
     output wire [31:0] pic_bytes
 );
 
   localparam [7:0] EPB = 8'h03;
 
   // ---------------------------------------------------------------------------
-  // Insertion points
+  // Escape points, first stage
   // ---------------------------------------------------------------------------
+  // The points where an 0x03 goes in are found on the byte classes alone and
+  // registered with the group, and the bytes are placed in the second stage.
   // zero_run counts the zero bytes that end the output so far, held at two.
   reg     [ 1:0] zero_run_q;
   reg     [ 1:0] run;
-  reg     [ 7:0] byte_i;
-  reg     [55:0] out_bytes;
-  reg     [ 2:0] out_count;
+  reg     [ 3:0] lane;
+  reg     [ 3:0] escape;
   reg            final_epb;
   integer        i;
 
   always @(*) begin
-    run       = zero_run_q;
-    out_bytes = 56'd0;
-    out_count = 3'd0;
+    run = zero_run_q;
     for (i = 0; i < 4; i = i + 1) begin
-      byte_i = g_bytes[8*i+:8];
-      if (i < g_count) begin
-        if (g_escape && run == 2'd2 && byte_i <= EPB) begin
-          out_bytes[8*out_count+:8] = EPB;
-          out_count = out_count + 3'd1;
-          run = 2'd0;
-        end
-        out_bytes[8*out_count+:8] = byte_i;
-        out_count = out_count + 3'd1;
-        if (byte_i == 8'd0) begin
-          run = (run == 2'd2) ? 2'd2 : run + 2'd1;
+      lane[i]   = (i < g_count);
+      escape[i] = 1'b0;
+      if (lane[i]) begin
+        escape[i] = g_escape && (run == 2'd2) && g_small[i];
+        if (g_zero[i]) begin
+          run = (run == 2'd2 && !escape[i]) ? 2'd2 : (escape[i] ? 2'd1 : run + 2'd1);
         end else begin
           run = 2'd0;
         end
@@ -67,19 +64,123 @@ module tq_cabac_nal_ep (
 
     // a NAL unit never ends in a zero byte
     final_epb = g_last && g_escape && (run != 2'd0);
-    if (final_epb) begin
-      out_bytes[8*out_count+:8] = EPB;
-      out_count = out_count + 3'd1;
-    end
     if (!g_escape) begin
       run = 2'd0;
+    end
+  end
+
+  reg        x_valid_q;
+  reg [ 2:0] x_count_q;
+  reg [ 3:0] x_lane_q;
+  reg [31:0] x_bytes_q;
+  reg [ 3:0] x_escape_q;
+  reg        x_final_q;
+  reg        x_count_add_q;
+  reg        x_first_q;
+  reg        x_last_q;
+  reg        x_eop_q;
+  reg        x_discard_q;
+  reg [ 2:0] x_stream_q;
+  reg [ 3:0] x_tag_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x_valid_q     <= 1'b0;
+      x_count_q     <= 3'd0;
+      x_lane_q      <= 4'd0;
+      x_escape_q    <= 4'd0;
+      x_final_q     <= 1'b0;
+      x_count_add_q <= 1'b0;
+      x_first_q     <= 1'b0;
+      x_last_q      <= 1'b0;
+      x_eop_q       <= 1'b0;
+      x_discard_q   <= 1'b0;
+      x_stream_q    <= 3'd0;
+      x_tag_q       <= 4'd0;
+      zero_run_q    <= 2'd0;
+    end else if (advance) begin
+      x_valid_q <= g_valid;
+      if (g_valid) begin
+        x_count_q     <= g_count;
+        x_lane_q      <= lane;
+        x_escape_q    <= escape;
+        x_final_q     <= final_epb;
+        x_count_add_q <= g_escape && !g_first;
+        x_first_q     <= g_first;
+        x_last_q      <= g_last;
+        x_eop_q       <= g_eop;
+        x_discard_q   <= g_discard;
+        x_stream_q    <= g_stream;
+        x_tag_q       <= g_tag;
+        zero_run_q    <= run;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance && g_valid) begin
+      x_bytes_q <= g_bytes;
+    end
+  end
+
+  assign x_valid = x_valid_q;
+
+  // ---------------------------------------------------------------------------
+  // Byte placement, second stage
+  // ---------------------------------------------------------------------------
+  // Byte i moves up by the escapes at or before it, and an 0x03 sits just
+  // below each escaped byte.
+  reg     [ 1:0] ahead     [0:3];
+  reg     [55:0] out_bytes;
+  reg     [ 2:0] out_count;
+  reg     [ 2:0] spot;
+  integer        k;
+
+  always @(*) begin
+    ahead[0] = {1'b0, x_escape_q[0]};
+    for (k = 1; k < 4; k = k + 1) begin
+      ahead[k] = ahead[k-1] + {1'b0, x_escape_q[k]};
+    end
+
+    out_bytes = 56'd0;
+    for (k = 0; k < 4; k = k + 1) begin
+      spot = k[2:0] + {1'b0, ahead[k]};
+      if (x_lane_q[k]) begin
+        if (x_escape_q[k]) begin
+          out_bytes[8*(spot-3'd1)+:8] = EPB;
+        end
+        out_bytes[8*spot+:8] = x_bytes_q[8*k+:8];
+      end
+    end
+
+    out_count = x_count_q + {1'b0, ahead[3]};
+    if (x_final_q) begin
+      out_bytes[8*out_count+:8] = EPB;
+      out_count = out_count + 3'd1;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Stage register and picture byte count
   // ---------------------------------------------------------------------------
-  reg [31:0] pic_bytes_q;
+  // The count adds each group a cycle after the stage takes it, which the
+  // packer allows for before it reads the count. Its upper 24 bits step only
+  // on a carry out of the lower 8, 36 cycles apart or more, and take their
+  // next value from an increment that runs in two halves behind them.
+  reg [ 7:0] bytes_lo_q;
+  reg [23:0] bytes_hi_q;
+  reg [11:0] bytes_hi_p1_lo_q;
+  reg        bytes_hi_carry_q;
+  reg [23:0] bytes_hi_p1_q;
+  reg [ 2:0] add_count_q;
+  reg        add_first_q;
+
+  wire [8:0] bytes_lo_sum = {1'b0, bytes_lo_q} + {6'd0, add_count_q};
+
+  always @(posedge clk) begin
+    {bytes_hi_carry_q, bytes_hi_p1_lo_q} <= {1'b0, bytes_hi_q[11:0]} + 13'd1;
+    bytes_hi_p1_q <= {bytes_hi_q[23:12] + {11'd0, bytes_hi_carry_q}, bytes_hi_p1_lo_q};
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -90,33 +191,45 @@ module tq_cabac_nal_ep (
       e_discard_q <= 1'b0;
       e_stream_q  <= 3'd0;
       e_tag_q     <= 4'd0;
-      zero_run_q  <= 2'd0;
-      pic_bytes_q <= 32'd0;
-    end else if (advance) begin
-      e_valid_q <= g_valid;
-      if (g_valid) begin
-        e_count_q   <= out_count;
-        e_last_q    <= g_last;
-        e_eop_q     <= g_eop;
-        e_discard_q <= g_discard;
-        e_stream_q  <= g_stream;
-        e_tag_q     <= g_tag;
-        zero_run_q  <= run;
-        if (g_first) begin
-          pic_bytes_q <= 32'd0;
-        end else if (g_escape) begin
-          pic_bytes_q <= pic_bytes_q + {29'd0, out_count};
+      add_count_q <= 3'd0;
+      add_first_q <= 1'b0;
+      bytes_lo_q  <= 8'd0;
+      bytes_hi_q  <= 24'd0;
+    end else begin
+      add_count_q <= 3'd0;
+      add_first_q <= 1'b0;
+      if (add_first_q) begin
+        bytes_lo_q <= 8'd0;
+        bytes_hi_q <= 24'd0;
+      end else begin
+        bytes_lo_q <= bytes_lo_sum[7:0];
+        if (bytes_lo_sum[8]) begin
+          bytes_hi_q <= bytes_hi_p1_q;
+        end
+      end
+
+      if (advance) begin
+        e_valid_q <= x_valid_q;
+        if (x_valid_q) begin
+          e_count_q   <= out_count;
+          e_last_q    <= x_last_q;
+          e_eop_q     <= x_eop_q;
+          e_discard_q <= x_discard_q;
+          e_stream_q  <= x_stream_q;
+          e_tag_q     <= x_tag_q;
+          add_count_q <= x_count_add_q ? out_count : 3'd0;
+          add_first_q <= x_first_q;
         end
       end
     end
   end
 
   always @(posedge clk) begin
-    if (advance && g_valid) begin
+    if (advance && x_valid_q) begin
       e_bytes_q <= out_bytes;
     end
   end
 
-  assign pic_bytes = pic_bytes_q;
+  assign pic_bytes = {bytes_hi_q, bytes_lo_q};
 
 endmodule

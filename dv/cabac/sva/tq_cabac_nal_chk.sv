@@ -23,13 +23,13 @@ module tq_cabac_nal_chk (
     // only the word within the line matters here
     input logic [ 4:0] hdr_word_q,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [ 2:0] gen_state_q
+    input logic [ 3:0] gen_state_q
 );
 
   `include "tq_cabac_defs.vh"
 
   localparam int ENDS_DEPTH = 16;
-  localparam logic [2:0] G_HDR = 3'd2;
+  localparam logic [3:0] G_HDR = 4'd2;
 
   default clocking cb @(posedge clk);
   endclocking
