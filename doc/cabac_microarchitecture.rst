@@ -273,7 +273,9 @@ numbers with a count. A push takes the lowest free entry of its stream, so an
 entry freed behind a taken one is used again at once. Binding takes the head
 of the list (queued to taken), a discard removes matching entries from the
 head (queued to free), and a release of the packer frees a taken entry.
-``Q_LEVEL`` counts the entries that are not free.
+``Q_LEVEL`` counts the entries that are not free. A push is placed behind the
+entries held before the pops of its cycle shift the list, so that its place
+does not wait for the pop count.
 
 A bind request is evaluated in one cycle from the head entry of its stream and
 answered from flops in the next, and a request is not evaluated in the cycle

@@ -193,6 +193,7 @@ module tq_cabac_regs (
   reg [31:0] last_bins_q;
   reg [31:0] last_bytes_q;
   reg [31:0] pic_count_q;
+  reg pic_count_wrap_q;
   reg [31:0] status_q;
 
   wire wait_valid;
@@ -420,17 +421,24 @@ module tq_cabac_regs (
   // ---------------------------------------------------------------------------
   // Picture report
   // ---------------------------------------------------------------------------
+  // The count steps in two halves. The upper half takes the carry that a flag
+  // kept with the lower half announces, so no add spans all 32 bits.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_pic_q   <= 32'd0;
-      last_bins_q  <= 32'd0;
-      last_bytes_q <= 32'd0;
-      pic_count_q  <= 32'd0;
+      last_pic_q       <= 32'd0;
+      last_bins_q      <= 32'd0;
+      last_bytes_q     <= 32'd0;
+      pic_count_q      <= 32'd0;
+      pic_count_wrap_q <= 1'b0;
     end else if (nal_pic_valid) begin
-      last_pic_q   <= {nal_pic_zero_words, 8'd0, nal_pic_discard, nal_pic_tag, nal_pic_stream};
-      last_bins_q  <= nal_pic_bins;
-      last_bytes_q <= nal_pic_bytes;
-      pic_count_q  <= pic_count_q + 32'd1;
+      last_pic_q        <= {nal_pic_zero_words, 8'd0, nal_pic_discard, nal_pic_tag, nal_pic_stream};
+      last_bins_q       <= nal_pic_bins;
+      last_bytes_q      <= nal_pic_bytes;
+      pic_count_q[15:0] <= pic_count_q[15:0] + 16'd1;
+      pic_count_wrap_q  <= (pic_count_q[15:0] == 16'hFFFE);
+      if (pic_count_wrap_q) begin
+        pic_count_q[31:16] <= pic_count_q[31:16] + 16'd1;
+      end
     end
   end
 

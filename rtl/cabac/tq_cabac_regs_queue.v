@@ -218,6 +218,17 @@ module tq_cabac_regs_queue (
   reg [            2:0] disc_pop   [0:TQC_STREAMS-1];
   reg [            3:0] disc_match;
   reg [            1:0] slot_k;
+  reg [    ENTRIES-1:0] close_hit;
+  reg [    ENTRIES-1:0] abort_hit;
+
+  // tags compared at every entry first, then picked in queue order
+  always @(*) begin
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      close_hit[e] = in_close_valid && (in_close_stream == e[4:2]) &&
+          (ent_tag_q[e] == in_close_tag);
+      abort_hit[e] = abort_valid_q && (abort_stream_q == e[4:2]) && (ent_tag_q[e] == abort_tag_q);
+    end
+  end
 
   always @(*) begin
     for (s = 0; s < TQC_STREAMS; s = s + 1) begin
@@ -226,10 +237,7 @@ module tq_cabac_regs_queue (
       for (k = 0; k < TQC_QDEPTH; k = k + 1) begin
         slot_k = order_q[s][2*k+:2];
         disc_match[k] = (k < count_q[s]) &&
-            ((in_close_valid && in_close_stream == s[2:0] &&
-              ent_tag_q[{s[2:0], slot_k}] == in_close_tag) ||
-             (abort_valid_q && abort_stream_q == s[2:0] &&
-              ent_tag_q[{s[2:0], slot_k}] == abort_tag_q));
+            (close_hit[{s[2:0], slot_k}] || abort_hit[{s[2:0], slot_k}]);
       end
       if (!disc_match[0]) begin
         disc_pop[s] = 3'd0;
@@ -383,9 +391,14 @@ module tq_cabac_regs_queue (
   // ---------------------------------------------------------------------------
   // Queue update
   // ---------------------------------------------------------------------------
-  reg [        1:0] state_d[    0:ENTRIES-1];
-  reg [ORDER_W-1:0] order_d[0:TQC_STREAMS-1];
-  reg [        2:0] count_d[0:TQC_STREAMS-1];
+  // A push lands behind the entries held now, before the pops shift them out,
+  // so that its place does not wait for the pop count. A push never meets a
+  // full queue, because the slot it copies into was free at its start.
+  reg [        1:0] state_d  [    0:ENTRIES-1];
+  reg [ORDER_W-1:0] order_d  [0:TQC_STREAMS-1];
+  reg [        2:0] count_d  [0:TQC_STREAMS-1];
+  reg [ORDER_W-1:0] order_ins;
+  reg               push_here;
   reg [        2:0] pops;
 
   always @(*) begin
@@ -409,25 +422,26 @@ module tq_cabac_regs_queue (
         end
       end
 
-      case (pops)
-        3'd1: order_d[s] = {2'b00, order_q[s][ORDER_W-1:2]};
-        3'd2: order_d[s] = {4'b0000, order_q[s][ORDER_W-1:4]};
-        3'd3: order_d[s] = {6'b000000, order_q[s][ORDER_W-1:6]};
-        3'd4: order_d[s] = {ORDER_W{1'b0}};
-        default: order_d[s] = order_q[s];
-      endcase
-      count_d[s] = count_q[s] - pops;
-
-      if (push_append && push_stream_q == s[2:0]) begin
-        case (count_d[s])
-          3'd0: order_d[s][1:0] = push_slot_q;
-          3'd1: order_d[s][3:2] = push_slot_q;
-          3'd2: order_d[s][5:4] = push_slot_q;
-          default: order_d[s][7:6] = push_slot_q;
+      push_here = push_append && (push_stream_q == s[2:0]);
+      order_ins = order_q[s];
+      if (push_here) begin
+        case (count_q[s])
+          3'd0: order_ins[1:0] = push_slot_q;
+          3'd1: order_ins[3:2] = push_slot_q;
+          3'd2: order_ins[5:4] = push_slot_q;
+          default: order_ins[7:6] = push_slot_q;
         endcase
-        count_d[s] = count_d[s] + 3'd1;
         state_d[push_entry] = ST_QUEUED;
       end
+
+      case (pops)
+        3'd1: order_d[s] = {2'b00, order_ins[ORDER_W-1:2]};
+        3'd2: order_d[s] = {4'b0000, order_ins[ORDER_W-1:4]};
+        3'd3: order_d[s] = {6'b000000, order_ins[ORDER_W-1:6]};
+        3'd4: order_d[s] = {ORDER_W{1'b0}};
+        default: order_d[s] = order_ins;
+      endcase
+      count_d[s] = count_q[s] + {2'd0, push_here} - pops;
     end
   end
 
