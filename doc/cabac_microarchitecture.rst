@@ -364,7 +364,10 @@ cycle without a sequencer read. The MPM flags, rem modes, MVs and MVDs of
 beats 1, 3 and 4 are copied to slot registers, and each level beat updates
 the block summaries of its slot. The summary of a beat takes the OR of each
 16-bit level, gated by the coded block pattern, with scan position 0 masked
-for I_16x16 luma and chroma AC blocks, and the top set bit of the eight.
+for I_16x16 luma and chroma AC blocks, and the top set bit of the eight. The
+OR of each level and the beat's slot, number, type and pattern are registered
+first, and the summary is written a cycle after the beat, still at least two
+cycles before the record's slot is allocated.
 
 Table 6 lists the states of the record steps.
 
@@ -399,7 +402,9 @@ the same picture, which the sequencer ignores. An APB abort sets the stream's
 abort record and closed tag at once. Its cut of the open picture waits for the
 next HEAD, DECIDE or BIND cycle, so that a slot holding a record in flight is
 never taken by a cut slot. In the cycle of the abort every step waits except
-the bind answer.
+the bind answer. A closed tag set by the record steps is written a cycle
+late, under the writes of that cycle, and the closed check looks through it
+until then.
 
 A cut marks every occupied slot of the open picture that is not released in
 the same cycle, so that a slot leaving the buffer never takes the mark with

@@ -165,6 +165,12 @@ module tq_cabac_in (
   reg [TQC_STREAMS-1:0] closed_valid_q;
   reg [TQC_TAG_W-1:0] closed_tag_q[0:TQC_STREAMS-1];
 
+  // A close decided by the record steps is written a cycle later, under the
+  // other writes of that cycle, and is looked through until then.
+  reg close_wr_q;
+  reg [TQC_STREAM_W-1:0] close_wr_stream_q;
+  reg [TQC_TAG_W-1:0] close_wr_tag_q;
+
   // APB abort of the open picture, applied between records
   reg cut_pend_q;
   reg [TQC_STREAM_W-1:0] cut_pend_stream_q;
@@ -204,7 +210,9 @@ module tq_cabac_in (
 
   // picture relations
   wire hdr_aborted = abort_valid_q[hdr_stream] && (abort_tag_q[hdr_stream] == hdr_tag);
-  wire hdr_closed = closed_valid_q[hdr_stream] && (closed_tag_q[hdr_stream] == hdr_tag);
+  wire hdr_closed = (close_wr_q && (close_wr_stream_q == hdr_stream)) ?
+      (close_wr_tag_q == hdr_tag) :
+      (closed_valid_q[hdr_stream] && (closed_tag_q[hdr_stream] == hdr_tag));
   wire hdr_same = open_valid_q && (open_stream_q == hdr_stream) && (open_tag_q == hdr_tag);
   wire hdr_expected = (hdr_x == next_x_q) && (hdr_y == next_y_q);
   wire hdr_start = (hdr_x == {TQC_MBX_W{1'b0}}) && (hdr_y == {TQC_MBY_W{1'b0}}) && hdr_slice;
@@ -635,12 +643,24 @@ module tq_cabac_in (
       cutonly_q         <= 1'b0;
       cutonly_stream_q  <= {TQC_STREAM_W{1'b0}};
       cutonly_tag_q     <= {TQC_TAG_W{1'b0}};
+      close_wr_q        <= 1'b0;
+      close_wr_stream_q <= {TQC_STREAM_W{1'b0}};
+      close_wr_tag_q    <= {TQC_TAG_W{1'b0}};
       for (s = 0; s < TQC_STREAMS; s = s + 1) begin
         abort_tag_q[s]  <= {TQC_TAG_W{1'b0}};
         closed_tag_q[s] <= {TQC_TAG_W{1'b0}};
       end
     end else begin
       state_q <= state_d;
+
+      // close of the previous cycle, first so that this cycle's writes win
+      if (close_wr_q) begin
+        closed_valid_q[close_wr_stream_q] <= 1'b1;
+        closed_tag_q[close_wr_stream_q]   <= close_wr_tag_q;
+      end
+      close_wr_q        <= closed_go;
+      close_wr_stream_q <= hdr_stream;
+      close_wr_tag_q    <= hdr_tag;
 
       // beat count and the record's slot
       if (state_q != ST_TAKE) begin
@@ -730,10 +750,6 @@ module tq_cabac_in (
       if (pic_open_go && !(regs_abort_valid && (regs_abort_stream == hdr_stream))) begin
         closed_valid_q[hdr_stream] <= 1'b0;
       end
-      if (closed_go) begin
-        closed_valid_q[hdr_stream] <= 1'b1;
-        closed_tag_q[hdr_stream]   <= hdr_tag;
-      end
     end
   end
 
@@ -794,10 +810,8 @@ module tq_cabac_in (
       in_bind_x      <= hdr_x;
       in_bind_y      <= hdr_y;
     end
-    if (close_any) begin
-      in_close_stream <= close_stream_any;
-      in_close_tag    <= close_tag_any;
-    end
+    in_close_stream <= close_stream_any;
+    in_close_tag    <= close_tag_any;
     if (record_go) begin
       in_top_rd_slot   <= rsv_need ? slot_tail + 1'b1 : slot_tail;
       in_top_rd_column <= hdr_x;

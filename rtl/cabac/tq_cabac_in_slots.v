@@ -202,19 +202,52 @@ module tq_cabac_in_slots (
   // ---------------------------------------------------------------------------
   // Blocks of two beats: luma DC and luma at beats 5..38, chroma AC at 40..55.
   // The chroma DC of both components shares beat 39. Beats arrive before the
-  // slot is allocated, so type and pattern come with them.
-  wire                 beat_i16 = (beat_type == TQC_MB_I16X16);
-  wire                 beat_body = beat_valid && (beat_index >= TQC_BEAT_LUMA_DC[5:0]);
-  wire                 beat_chroma_dc = (beat_index == TQC_BEAT_CHROMA_DC[5:0]);
-  wire                 beat_chroma_ac = (beat_index >= TQC_BEAT_CHROMA_AC[5:0]);
-  wire [          5:0] luma_offset = beat_index - TQC_BEAT_LUMA_DC[5:0];
-  wire [          3:0] chroma_offset = beat_index[3:0] - TQC_BEAT_CHROMA_AC[3:0];
+  // slot is allocated, so type and pattern come with them. The summaries are
+  // written a cycle after the beat, from a stage register, which is still two
+  // cycles or more before the record's slot can be allocated.
+  reg       sum_valid_q;
+  reg [1:0] sum_slot_q;
+  reg [5:0] sum_index_q;
+  reg [2:0] sum_type_q;
+  reg [5:0] sum_cbp_q;
+  reg [7:0] sum_nz_q;
+  reg [7:0] level_nz;
+  integer   i;
+
+  always @(*) begin
+    for (i = 0; i < 8; i = i + 1) begin
+      level_nz[i] = |beat_data[TQC_LEVEL_W*i+:TQC_LEVEL_W];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_valid_q <= 1'b0;
+    end else begin
+      sum_valid_q <= beat_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    sum_slot_q  <= beat_slot;
+    sum_index_q <= beat_index;
+    sum_type_q  <= beat_type;
+    sum_cbp_q   <= beat_cbp;
+    sum_nz_q    <= level_nz;
+  end
+
+  wire                 beat_i16 = (sum_type_q == TQC_MB_I16X16);
+  wire                 beat_body = sum_valid_q && (sum_index_q >= TQC_BEAT_LUMA_DC[5:0]);
+  wire                 beat_chroma_dc = (sum_index_q == TQC_BEAT_CHROMA_DC[5:0]);
+  wire                 beat_chroma_ac = (sum_index_q >= TQC_BEAT_CHROMA_AC[5:0]);
+  wire [          5:0] luma_offset = sum_index_q - TQC_BEAT_LUMA_DC[5:0];
+  wire [          3:0] chroma_offset = sum_index_q[3:0] - TQC_BEAT_CHROMA_AC[3:0];
 
   reg  [TQC_BLK_W-1:0] blk;
   reg                  half;
   reg                  covered;
   reg                  skip_dc;
-  wire [          3:0] luma_cbp = beat_cbp[3:0];
+  wire [          3:0] luma_cbp = sum_cbp_q[3:0];
   wire [          1:0] luma_8x8 = {(blk > 5'd8), ((blk > 5'd4) && (blk < 5'd9)) || (blk > 5'd12)};
 
   always @(*) begin
@@ -233,7 +266,7 @@ module tq_cabac_in_slots (
       covered = luma_cbp[luma_8x8];
       skip_dc = beat_i16;
     end else begin
-      covered = (beat_cbp[5:4] == 2'd2);
+      covered = (sum_cbp_q[5:4] == 2'd2);
       skip_dc = 1'b1;
     end
   end
@@ -241,19 +274,10 @@ module tq_cabac_in_slots (
   // ---------------------------------------------------------------------------
   // Level significance
   // ---------------------------------------------------------------------------
-  reg [7:0] level_nz;
-  integer i;
-
-  always @(*) begin
-    for (i = 0; i < 8; i = i + 1) begin
-      level_nz[i] = |beat_data[TQC_LEVEL_W*i+:TQC_LEVEL_W];
-    end
-  end
-
-  wire [7:0] half_mask = covered ? (level_nz & ~{7'b0, skip_dc && !half}) : 8'h00;
-  wire       chroma_on = (beat_cbp[5:4] != 2'd0);
-  wire [3:0] cb_mask = chroma_on ? level_nz[3:0] : 4'h0;
-  wire [3:0] cr_mask = chroma_on ? level_nz[7:4] : 4'h0;
+  wire [7:0] half_mask = covered ? (sum_nz_q & ~{7'b0, skip_dc && !half}) : 8'h00;
+  wire       chroma_on = (sum_cbp_q[5:4] != 2'd0);
+  wire [3:0] cb_mask = chroma_on ? sum_nz_q[3:0] : 4'h0;
+  wire [3:0] cr_mask = chroma_on ? sum_nz_q[7:4] : 4'h0;
 
   function [2:0] top_bit8;
     input [7:0] mask;
@@ -296,21 +320,21 @@ module tq_cabac_in_slots (
 
     // Every block gets both halves written, so a slot needs no clearing.
     if (beat_body && beat_chroma_dc) begin
-      sig_q[beat_slot][16*TQC_BLK_CB_DC+:16] <= {12'h000, cb_mask};
-      sig_q[beat_slot][16*TQC_BLK_CR_DC+:16] <= {12'h000, cr_mask};
-      last_q[beat_slot][4*TQC_BLK_CB_DC+:4] <= {1'b0, top_bit8({4'h0, cb_mask})};
-      last_q[beat_slot][4*TQC_BLK_CR_DC+:4] <= {1'b0, top_bit8({4'h0, cr_mask})};
-      cbf_q[beat_slot][TQC_BLK_CB_DC] <= |cb_mask;
-      cbf_q[beat_slot][TQC_BLK_CR_DC] <= |cr_mask;
+      sig_q[sum_slot_q][16*TQC_BLK_CB_DC+:16] <= {12'h000, cb_mask};
+      sig_q[sum_slot_q][16*TQC_BLK_CR_DC+:16] <= {12'h000, cr_mask};
+      last_q[sum_slot_q][4*TQC_BLK_CB_DC+:4] <= {1'b0, top_bit8({4'h0, cb_mask})};
+      last_q[sum_slot_q][4*TQC_BLK_CR_DC+:4] <= {1'b0, top_bit8({4'h0, cr_mask})};
+      cbf_q[sum_slot_q][TQC_BLK_CB_DC] <= |cb_mask;
+      cbf_q[sum_slot_q][TQC_BLK_CR_DC] <= |cr_mask;
     end else if (beat_body && !half) begin
-      sig_q[beat_slot][16*blk+:16] <= {8'h00, half_mask};
-      last_q[beat_slot][4*blk+:4] <= {1'b0, top_bit8(half_mask)};
-      cbf_q[beat_slot][blk] <= |half_mask;
+      sig_q[sum_slot_q][16*blk+:16] <= {8'h00, half_mask};
+      last_q[sum_slot_q][4*blk+:4] <= {1'b0, top_bit8(half_mask)};
+      cbf_q[sum_slot_q][blk] <= |half_mask;
     end else if (beat_body) begin
-      sig_q[beat_slot][16*blk+8+:8] <= half_mask;
+      sig_q[sum_slot_q][16*blk+8+:8] <= half_mask;
       if (|half_mask) begin
-        last_q[beat_slot][4*blk+:4] <= {1'b1, top_bit8(half_mask)};
-        cbf_q[beat_slot][blk] <= 1'b1;
+        last_q[sum_slot_q][4*blk+:4] <= {1'b1, top_bit8(half_mask)};
+        cbf_q[sum_slot_q][blk] <= 1'b1;
       end
     end
   end
