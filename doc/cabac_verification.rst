@@ -367,7 +367,7 @@ Table 6. Joined test runs.
 ======= ============================================ ==========================
 Seed    Options                                      Result
 ======= ============================================ ==========================
-1       (default)                                    44675 passed, 0 failed
-2       ``+SLICES=35 +NAL_READY=40 +NAL_STALL=5``    (pending)
+1       (default)                                    44674 passed, 0 failed
+2       ``+SLICES=35 +NAL_READY=40 +NAL_STALL=5``    47618 passed, 0 failed
         ``+PIX_READY=50``
 ======= ============================================ ==========================
