@@ -400,6 +400,10 @@ Bits   Field        Meaning
 16     BUSY         a picture has started and its last beat has not left
 ====== ============ ============================================================
 
+``WAIT_STREAM`` and ``WAIT_TAG`` are defined only while ``WAIT`` is set, and
+``OPEN_STREAM`` and ``OPEN_TAG`` only while ``OPEN`` is set. At other times
+they may hold earlier values.
+
 Table 8 gives the staging registers of a slice and the range of each field.
 A field out of range rejects the push, and ``INIT_IDC`` 3 does so in I slices
 too. Bits of ``SLICE_A`` to ``SLICE_C`` and ``IRQ_EN`` outside their fields
