@@ -263,6 +263,8 @@ class tqc_env;
     sb.decode_all(run_dir);
     $display("%0d units compared (%0d bytes), %0d pictures with zero words, longest 0xFF run %0d",
              sb.compared_units, sb.compared_bytes, sb.zero_word_pics, sb.longest_ff_run);
+    $display("model coded %0d MBs, %0d of them skipped, in %0d slices", sb.model.mbs_coded,
+             sb.model.mbs_skipped, sb.model.slices_coded);
     $display("%0d passed, %0d failed", tqc_report::passed, tqc_report::failed);
     if (tqc_report::failed != 0) $error("tb_cabac failed");
     $finish;

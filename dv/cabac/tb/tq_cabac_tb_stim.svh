@@ -134,8 +134,8 @@ endfunction
 // -----------------------------------------------------------------------------
 // Synthetic MB header
 // -----------------------------------------------------------------------------
-// The type is drawn as a roll and mapped after randomize(), because
-// Verilator finds a dist under an implication unsatisfiable.
+// The type is drawn as a roll and mapped after randomize(), because a dist
+// under an implication is unsatisfiable in Verilator's solver.
 class tqc_syn_mb;
   rand int roll;
   rand int qp;
