@@ -182,6 +182,7 @@ package tq_join_pkg;
     longint beats;
     longint stall_cycles;
     int moving_skips;  // P_16x16, zero CBP, nonzero MV equal to its predictor
+    int early_records;  // records that reached the coder before their header
 
     function new(virtual tq_join_link_if #(128) vif, tq_env env, tqc_coder_model model,
                  tqj_recon recon);
@@ -221,6 +222,11 @@ package tq_join_pkg;
       foreach (record[i]) tl.push_back(i == record.size() - 1);
       model.record(record, tl);
       records++;
+      begin
+        int wait_stream;
+        int wait_tag;
+        if (model.is_waiting(wait_stream, wait_tag)) early_records++;
+      end
     endfunction
 
     task run();
@@ -776,8 +782,9 @@ package tq_join_pkg;
           "join: coder model coded %0d MBs, %0d skipped, %0d bins; %0d NAL units, %0d output beats",
           model.mbs_coded, model.mbs_skipped, bin_total, nal.received.size(), nal.beats);
       $display(
-          "join: %0d records over the link, %0d cycles stalled by the coder; %0d pushes, queue level up to %0d, %0d status polls saw WAIT",
-          tap.records, tap.stall_cycles, cfw.pushes, cfw.max_level, cfw.waits_seen);
+          "join: %0d records over the link, %0d cycles stalled by the coder, %0d before their header; %0d pushes, queue level up to %0d, %0d status polls saw WAIT",
+          tap.records, tap.stall_cycles, tap.early_records, cfw.pushes, cfw.max_level,
+          cfw.waits_seen);
       $display(
           "join: motion estimator %0d MBs, %0d candidates; %0d P_16x16 MBs with no residual and a nonzero MV equal to its predictor",
           me.mbs, me.candidates, tap.moving_skips);
