@@ -290,13 +290,13 @@ is cleared when a picture of another tag takes its first entry on the stream.
 8 NAL packer
 ============
 
-``tq_cabac_nal`` is a five-stage pipeline. A two-entry token FIFO, whose
+``tq_cabac_nal`` is a four-stage pipeline. A two-entry token FIFO, whose
 ready comes from a flop, feeds the generator, which forms one group of up to
 four raw bytes a cycle and classes each byte as zero or 0x03 and below. The
-escape stages insert emulation prevention bytes in two steps: the first finds
-the insertion points from the byte classes, the second places the bytes,
-giving up to seven a group, and counts the picture's bytes a cycle later. A
-16-byte buffer then collects the bytes of one NAL unit. Groups are written in
+escape stage finds the points where emulation prevention bytes go in from the
+byte classes, registers them with the group and counts the picture's bytes a
+cycle later. The bytes, up to seven a group, are placed on their way into a
+16-byte buffer, which collects the bytes of one NAL unit. Groups are written in
 place at a one-hot write pointer and beats are read at a word pointer, and
 both pointers return to zero after the last beat of a NAL unit. All stages
 move together while the buffer holds nine bytes or fewer and no NAL end waits
@@ -322,15 +322,13 @@ G_IDLE    takes a token: DATA bytes, the start code of a SLICE (and the read of
 G_HWAIT   one cycle for the first header line
 G_HDR     one header word a cycle, the last word filled with
           ``cabac_alignment_one_bit``; the entry is released with that word
-G_ZWAIT   waits until the group register and the first escape stage are
-          empty, so every byte before the zero words is being counted
-G_ZCALC   32 x bytes + 288 x MBs, and 3 x bins in two halves
-G_ZSUB    3 x bins minus that sum
+G_ZWAIT   waits until the group register is empty, so every byte before the
+          zero words is being counted
+G_ZCALC   3 x bins minus 32 x bytes + 288 x MBs
 G_ZDIFF   loads the difference and whether it is positive
 G_ZLOOP   one ``cabac_zero_word`` a cycle while the difference is positive,
           subtracting 96 for each, then the end of the NAL unit with ``eop``
-G_DRAIN   holds the counts until the picture's last beat is in the output
-          register
+G_DRAIN   holds the counts until the picture's last group is in the buffer
 ========= =====================================================================
 
 The first word of each header line is taken straight from
@@ -340,16 +338,21 @@ at least two cycles apart at its start. The picture's MB count is the width
 times the height of its first SLICE token. Its bin count adds the bins of
 each END. A closing CUT ends an open NAL unit with an empty group marked
 ``eop`` and ``discard``, or sends a lone start code with those marks when no
-NAL unit is open. The counts are copied in the cycle after a picture's last
-beat is loaded and reported one cycle after that beat transfers. A picture's
-last beat stays in the buffer while the report of the previous picture is
-pending, so that two reports never overlap.
+NAL unit is open. The generator leaves G_DRAIN when the picture's last group
+enters the buffer, and the counts are staged in the next cycle. They are
+copied to the report in the cycle after the picture's last beat is loaded and
+reported one cycle after that beat transfers. A picture's last beat stays in
+the buffer while the report of the previous picture is pending, so that two
+reports never overlap.
 
-The difference of the bin-count limit is kept in two parts, a high part in
-units of 2048 and a 12-bit low part, so that each zero word subtracts from 12
-bits. The high part steps down at most once every 20 words and takes a value
-decremented in two halves behind it. The byte count likewise carries from its
-low 8 bits into a high part that is incremented ahead of need.
+Three times the bins is counted beside the bins from a product formed as each
+END token enters the FIFO, and the MB terms are taken from it ahead, so the
+byte count enters one subtract and one compare. The difference of the
+bin-count limit is kept in two parts, a high part in units of 2048 and a
+12-bit low part, so that each zero word subtracts from 12 bits. The high part
+steps down at most once every 20 words and takes a value decremented in two
+halves behind it. The byte count likewise carries from its low 8 bits into a
+high part that is incremented ahead of need.
 
 9 Record input
 ==============

@@ -40,8 +40,10 @@ module tq_cabac_nal (
   // Token FIFO, two entries
   // ---------------------------------------------------------------------------
   localparam integer TOK_ENTRY_W = TQC_TOK_KIND_W + TQC_TOK_W;
+  localparam integer THREE_W = TQC_BINS_W + 2;
 
   reg  [TOK_ENTRY_W-1:0] fifo_q                                                   [0:1];
+  reg  [    THREE_W-1:0] fifo_three_q                                             [0:1];
   reg                    fifo_wr_q;
   reg                    fifo_rd_q;
   reg  [            1:0] fifo_count_q;
@@ -69,9 +71,14 @@ module tq_cabac_nal (
     end
   end
 
+  // three times an END token's bins, formed as it enters
+  wire [TQC_BINS_W-1:0] in_bins = ae_tok_data[TQC_END_BINS_LSB+:TQC_BINS_W];
+  wire [   THREE_W-1:0] in_three = {2'd0, in_bins} + {1'b0, in_bins, 1'b0};
+
   always @(posedge clk) begin
     if (push) begin
-      fifo_q[fifo_wr_q] <= {ae_tok_kind, ae_tok_data};
+      fifo_q[fifo_wr_q]       <= {ae_tok_kind, ae_tok_data};
+      fifo_three_q[fifo_wr_q] <= in_three;
     end
   end
 
@@ -98,6 +105,7 @@ module tq_cabac_nal (
   wire [           4:0] cut_entry = tok[TQC_CUT_ENTRY_LSB+:5];
   wire                  end_pic = tok[TQC_END_PEND_BIT];
   wire [TQC_BINS_W-1:0] end_bins = tok[TQC_END_BINS_LSB+:TQC_BINS_W];
+  wire [   THREE_W-1:0] end_three = fifo_three_q[fifo_rd_q];
 
   // ---------------------------------------------------------------------------
   // Group generator
@@ -110,7 +118,6 @@ module tq_cabac_nal (
   localparam [3:0] G_ZDIFF = 4'd5;
   localparam [3:0] G_ZLOOP = 4'd6;
   localparam [3:0] G_DRAIN = 4'd7;
-  localparam [3:0] G_ZSUB = 4'd8;
   localparam [31:0] START_CODE = 32'h0100_0000;  // 00 00 00 01, first byte in 7:0
   localparam integer REMAIN_W = 40;
   localparam [REMAIN_W-1:0] ZERO_WORD_COST = 96;  // 3 bytes x 32
@@ -144,13 +151,9 @@ module tq_cabac_nal (
   reg  [ TQC_MBS_W-1:0] mbs_q;
   reg  [          24:0] mbs288_q;
   reg  [          25:0] mbs_bias_q;
-  reg  [          16:0] three_lo_q;
-  reg                   three_carry_q;
-  reg  [          14:0] bins_hi_q;
-  reg  [          15:0] bins_hi2_q;
-  reg  [          33:0] three_bins_q;
-  reg  [          37:0] rhs_q;
-  reg  [          38:0] rhs_word_q;
+  reg  [   THREE_W-1:0] three_bins_q;
+  reg  [  REMAIN_W-1:0] over_base_q;
+  reg  [  REMAIN_W-1:0] diff_base_q;
   reg                   remain_pos_q;
   reg  [  REM_HI_W-1:0] rem_hi_q;
   reg  [          11:0] rem_lo_q;
@@ -176,9 +179,10 @@ module tq_cabac_nal (
   reg  [           3:0] g_tag_q;
 
   wire                  advance;
-  wire                  x_valid;
   reg                   rep_pending_q;
+  reg                   eop_in_q;
   reg                   eop_load_q;
+  wire                  eop_in;
   wire                  eop_load;
   wire                  eop_discard;
   wire                  out_idle;
@@ -243,6 +247,7 @@ module tq_cabac_nal (
       rel_valid_q      <= 1'b0;
       rel_entry_q      <= 5'd0;
       bins_q           <= {TQC_BINS_W{1'b0}};
+      three_bins_q     <= {THREE_W{1'b0}};
       zero_words_q     <= 16'd0;
       mbs_q            <= {TQC_MBS_W{1'b0}};
       remain_pos_q     <= 1'b0;
@@ -302,6 +307,7 @@ module tq_cabac_nal (
                 gen_state_q      <= G_HWAIT;
                 if (sl_pic_first) begin
                   bins_q       <= {TQC_BINS_W{1'b0}};
+                  three_bins_q <= {THREE_W{1'b0}};
                   zero_words_q <= 16'd0;
                   mbs_q        <= {7'd0, sl_width} * {8'd0, sl_height};
                 end
@@ -329,13 +335,15 @@ module tq_cabac_nal (
                   gen_state_q <= G_DRAIN;
                   if (!pic_open_q) begin
                     bins_q       <= {TQC_BINS_W{1'b0}};
+                    three_bins_q <= {THREE_W{1'b0}};
                     zero_words_q <= 16'd0;
                   end
                 end
               end
 
               default: begin
-                bins_q <= bins_q + end_bins;
+                bins_q       <= bins_q + end_bins;
+                three_bins_q <= three_bins_q + end_three;
                 if (end_pic) begin
                   gen_state_q <= G_ZWAIT;
                 end else begin
@@ -378,16 +386,12 @@ module tq_cabac_nal (
 
         // zero words wait until every byte before them is counted
         G_ZWAIT: begin
-          if (!g_valid_q && !x_valid) begin
+          if (!g_valid_q) begin
             gen_state_q <= G_ZCALC;
           end
         end
 
         G_ZCALC: begin
-          gen_state_q <= G_ZSUB;
-        end
-
-        G_ZSUB: begin
           gen_state_q <= G_ZDIFF;
         end
 
@@ -430,9 +434,9 @@ module tq_cabac_nal (
           end
         end
 
-        // counts stay until the report has taken them
+        // counts stay until the report takes them
         default: begin
-          if (eop_load) begin
+          if (eop_in) begin
             gen_state_q <= G_IDLE;
           end
         end
@@ -467,25 +471,21 @@ module tq_cabac_nal (
   end
 
   // bin-count limit, 3 x bins against 32 x bytes + 288 x MBs
-  // Three times the bins is added in two halves over two cycles, and the
-  // difference takes a third. The limit is looked at no earlier than the
-  // fourth cycle after the last bins and bytes are counted. The difference is
+  // Three times the bins is counted beside the bins, and the MB terms are
+  // taken from it ahead, so that the bytes, the last count to settle, enter
+  // one subtract and one compare. Both are looked at no earlier than the
+  // second cycle after the last bins and bytes are counted. The difference is
   // taken after one word and less a bias of 2048, so that it loads the split
   // remainder with no add.
-  wire [17:0] three_lo = {1'b0, bins_q[16:0]} + {1'b0, bins_q[15:0], 1'b0};
+  wire [REMAIN_W-1:0] bytes32 = {3'd0, pic_bytes, 5'd0};
 
   always @(posedge clk) begin
-    mbs288_q      <= {1'b0, mbs_q, 8'd0} + {4'd0, mbs_q, 5'd0};
-    mbs_bias_q    <= {1'b0, mbs288_q} + {14'd0, REM_BIAS};
-    three_lo_q    <= three_lo[16:0];
-    three_carry_q <= three_lo[17];
-    bins_hi_q     <= bins_q[31:17];
-    bins_hi2_q    <= bins_q[31:16];
-    three_bins_q  <= {{2'd0, bins_hi_q} + {1'b0, bins_hi2_q} + {16'd0, three_carry_q}, three_lo_q};
-    rhs_q         <= {1'b0, pic_bytes, 5'd0} + {13'd0, mbs288_q};
-    rhs_word_q    <= {2'b0, pic_bytes, 5'd0} + {13'd0, mbs_bias_q};
-    limit_over_q  <= ({4'd0, three_bins_q} > rhs_q);
-    limit_diff_q  <= {6'd0, three_bins_q} - {1'b0, rhs_word_q};
+    mbs288_q     <= {1'b0, mbs_q, 8'd0} + {4'd0, mbs_q, 5'd0};
+    mbs_bias_q   <= {1'b0, mbs288_q} + {14'd0, REM_BIAS};
+    over_base_q  <= {6'd0, three_bins_q} - {15'd0, mbs288_q};
+    diff_base_q  <= {6'd0, three_bins_q} - {14'd0, mbs_bias_q};
+    limit_over_q <= $signed(over_base_q) > $signed(bytes32);
+    limit_diff_q <= diff_base_q - bytes32;
   end
 
   always @(posedge clk) begin
@@ -527,15 +527,14 @@ module tq_cabac_nal (
       .g_discard  (g_discard_q),
       .g_stream   (g_stream_q),
       .g_tag      (g_tag_q),
-      .x_valid    (x_valid),
-      .e_valid_q  (e_valid),
-      .e_count_q  (e_count),
-      .e_bytes_q  (e_bytes),
-      .e_last_q   (e_last),
-      .e_eop_q    (e_eop),
-      .e_discard_q(e_discard),
-      .e_stream_q (e_stream),
-      .e_tag_q    (e_tag),
+      .e_valid    (e_valid),
+      .e_count    (e_count),
+      .e_bytes    (e_bytes),
+      .e_last     (e_last),
+      .e_eop      (e_eop),
+      .e_discard  (e_discard),
+      .e_stream   (e_stream),
+      .e_tag      (e_tag),
       .pic_bytes  (pic_bytes)
   );
 
@@ -544,6 +543,7 @@ module tq_cabac_nal (
       .rst_n       (rst_n),
       .advance     (advance),
       .idle        (out_idle),
+      .eop_in      (eop_in),
       .eop_load    (eop_load),
       .eop_discard (eop_discard),
       .eop_hold    (rep_pending_q || eop_load_q),
@@ -566,10 +566,19 @@ module tq_cabac_nal (
   // ---------------------------------------------------------------------------
   // Picture report and busy
   // ---------------------------------------------------------------------------
-  // The counts are taken the cycle after the last beat is loaded and reported
-  // once it has transferred. The generator waits in G_DRAIN until the load,
-  // and no count changes in the cycle after it. The beat may transfer in the
-  // same cycle as the counts are taken.
+  // The counts are staged the cycle after the picture's last group enters the
+  // output buffer, and the generator waits in G_DRAIN until that group enters,
+  // so no count changes before they are staged. The report takes them the
+  // cycle after the last beat is loaded and is pulsed once that beat has
+  // transferred, which may be in the same cycle. The next picture's last beat
+  // is not loaded while a report is pending, and its group cannot enter the
+  // buffer before this picture's last beat has left it.
+  reg [2:0] stage_stream_q;
+  reg [3:0] stage_tag_q;
+  reg stage_discard_q;
+  reg [31:0] stage_bins_q;
+  reg [31:0] stage_bytes_q;
+  reg [15:0] stage_zero_words_q;
   reg pic_valid_q;
   reg [2:0] pic_stream_q;
   reg [3:0] pic_tag_q;
@@ -581,9 +590,21 @@ module tq_cabac_nal (
 
   wire eop_transfer = m_nal_tvalid && m_nal_tready && m_nal_tlast && m_nal_tuser[TQC_USER_EOP_BIT];
 
+  always @(posedge clk) begin
+    if (eop_in_q) begin
+      stage_stream_q     <= stream_q;
+      stage_tag_q        <= tag_q;
+      stage_discard_q    <= eop_discard;
+      stage_bins_q       <= bins_q;
+      stage_bytes_q      <= pic_bytes;
+      stage_zero_words_q <= zero_words_q;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rep_pending_q    <= 1'b0;
+      eop_in_q         <= 1'b0;
       eop_load_q       <= 1'b0;
       pic_valid_q      <= 1'b0;
       pic_stream_q     <= 3'd0;
@@ -595,20 +616,21 @@ module tq_cabac_nal (
       busy_q           <= 1'b0;
     end else begin
       pic_valid_q <= eop_transfer;
+      eop_in_q    <= eop_in;
       eop_load_q  <= eop_load;
       if (eop_load_q) begin
         rep_pending_q    <= !eop_transfer;
-        pic_stream_q     <= stream_q;
-        pic_tag_q        <= tag_q;
-        pic_discard_q    <= eop_discard;
-        pic_bins_q       <= bins_q;
-        pic_bytes_q      <= pic_bytes;
-        pic_zero_words_q <= zero_words_q;
+        pic_stream_q     <= stage_stream_q;
+        pic_tag_q        <= stage_tag_q;
+        pic_discard_q    <= stage_discard_q;
+        pic_bins_q       <= stage_bins_q;
+        pic_bytes_q      <= stage_bytes_q;
+        pic_zero_words_q <= stage_zero_words_q;
       end else if (eop_transfer) begin
         rep_pending_q <= 1'b0;
       end
-      busy_q <= tok_valid || (gen_state_q != G_IDLE) || nal_open_q || g_valid_q || x_valid ||
-          e_valid || !out_idle || rep_pending_q || eop_load_q;
+      busy_q <= tok_valid || (gen_state_q != G_IDLE) || nal_open_q || g_valid_q || e_valid ||
+          !out_idle || rep_pending_q || eop_in_q || eop_load_q;
     end
   end
 

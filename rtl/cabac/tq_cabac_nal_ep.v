@@ -20,31 +20,31 @@ module tq_cabac_nal_ep (
     input  wire [ 2:0] g_stream,
     input  wire [ 3:0] g_tag,
     // escaped group
-    output reg         e_valid_q,
-    output reg  [ 2:0] e_count_q,
-    output reg  [55:0] e_bytes_q,
-    output reg         e_last_q,
-    output reg         e_eop_q,
-    output reg         e_discard_q,
-    output reg  [ 2:0] e_stream_q,
-    output reg  [ 3:0] e_tag_q,
-    output wire        x_valid,
+    output wire        e_valid,
+    output wire [ 2:0] e_count,
+    output wire [55:0] e_bytes,
+    output wire        e_last,
+    output wire        e_eop,
+    output wire        e_discard,
+    output wire [ 2:0] e_stream,
+    output wire [ 3:0] e_tag,
     output wire [31:0] pic_bytes
 );
 
   localparam [7:0] EPB = 8'h03;
 
   // ---------------------------------------------------------------------------
-  // Escape points, first stage
+  // Escape points and the stage register
   // ---------------------------------------------------------------------------
   // The points where an 0x03 goes in are found on the byte classes alone and
-  // registered with the group, and the bytes are placed in the second stage.
+  // registered with the group, and the bytes are placed after the register.
   // zero_run counts the zero bytes that end the output so far, held at two.
   reg     [ 1:0] zero_run_q;
   reg     [ 1:0] run;
   reg     [ 3:0] lane;
   reg     [ 3:0] escape;
   reg            final_epb;
+  reg     [ 2:0] group_count;
   integer        i;
 
   always @(*) begin
@@ -67,6 +67,11 @@ module tq_cabac_nal_ep (
     if (!g_escape) begin
       run = 2'd0;
     end
+
+    group_count = g_count + {2'd0, final_epb};
+    for (i = 0; i < 4; i = i + 1) begin
+      group_count = group_count + {2'd0, escape[i]};
+    end
   end
 
   reg        x_valid_q;
@@ -75,8 +80,7 @@ module tq_cabac_nal_ep (
   reg [31:0] x_bytes_q;
   reg [ 3:0] x_escape_q;
   reg        x_final_q;
-  reg        x_count_add_q;
-  reg        x_first_q;
+  reg [ 2:0] x_out_count_q;
   reg        x_last_q;
   reg        x_eop_q;
   reg        x_discard_q;
@@ -90,8 +94,7 @@ module tq_cabac_nal_ep (
       x_lane_q      <= 4'd0;
       x_escape_q    <= 4'd0;
       x_final_q     <= 1'b0;
-      x_count_add_q <= 1'b0;
-      x_first_q     <= 1'b0;
+      x_out_count_q <= 3'd0;
       x_last_q      <= 1'b0;
       x_eop_q       <= 1'b0;
       x_discard_q   <= 1'b0;
@@ -105,8 +108,7 @@ module tq_cabac_nal_ep (
         x_lane_q      <= lane;
         x_escape_q    <= escape;
         x_final_q     <= final_epb;
-        x_count_add_q <= g_escape && !g_first;
-        x_first_q     <= g_first;
+        x_out_count_q <= group_count;
         x_last_q      <= g_last;
         x_eop_q       <= g_eop;
         x_discard_q   <= g_discard;
@@ -123,16 +125,15 @@ module tq_cabac_nal_ep (
     end
   end
 
-  assign x_valid = x_valid_q;
 
   // ---------------------------------------------------------------------------
-  // Byte placement, second stage
+  // Byte placement
   // ---------------------------------------------------------------------------
   // Byte i moves up by the escapes at or before it, and an 0x03 sits just
-  // below each escaped byte.
+  // below each escaped byte. The placed group goes straight to the buffer,
+  // whose write selects follow this step.
   reg     [ 1:0] ahead     [0:3];
   reg     [55:0] out_bytes;
-  reg     [ 2:0] out_count;
   reg     [ 2:0] spot;
   integer        k;
 
@@ -153,15 +154,13 @@ module tq_cabac_nal_ep (
       end
     end
 
-    out_count = x_count_q + {1'b0, ahead[3]};
     if (x_final_q) begin
-      out_bytes[8*out_count+:8] = EPB;
-      out_count = out_count + 3'd1;
+      out_bytes[8*(x_count_q+{1'b0, ahead[3]})+:8] = EPB;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage register and picture byte count
+  // Picture byte count
   // ---------------------------------------------------------------------------
   // The count adds each group a cycle after the stage takes it, which the
   // packer allows for before it reads the count. Its upper 24 bits step only
@@ -184,13 +183,6 @@ module tq_cabac_nal_ep (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      e_valid_q   <= 1'b0;
-      e_count_q   <= 3'd0;
-      e_last_q    <= 1'b0;
-      e_eop_q     <= 1'b0;
-      e_discard_q <= 1'b0;
-      e_stream_q  <= 3'd0;
-      e_tag_q     <= 4'd0;
       add_count_q <= 3'd0;
       add_first_q <= 1'b0;
       bytes_lo_q  <= 8'd0;
@@ -208,28 +200,21 @@ module tq_cabac_nal_ep (
         end
       end
 
-      if (advance) begin
-        e_valid_q <= x_valid_q;
-        if (x_valid_q) begin
-          e_count_q   <= out_count;
-          e_last_q    <= x_last_q;
-          e_eop_q     <= x_eop_q;
-          e_discard_q <= x_discard_q;
-          e_stream_q  <= x_stream_q;
-          e_tag_q     <= x_tag_q;
-          add_count_q <= x_count_add_q ? out_count : 3'd0;
-          add_first_q <= x_first_q;
-        end
+      if (advance && g_valid) begin
+        add_count_q <= (g_escape && !g_first) ? group_count : 3'd0;
+        add_first_q <= g_first;
       end
     end
   end
 
-  always @(posedge clk) begin
-    if (advance && x_valid_q) begin
-      e_bytes_q <= out_bytes;
-    end
-  end
-
   assign pic_bytes = {bytes_hi_q, bytes_lo_q};
+  assign e_valid   = x_valid_q;
+  assign e_count   = x_out_count_q;
+  assign e_bytes   = out_bytes;
+  assign e_last    = x_last_q;
+  assign e_eop     = x_eop_q;
+  assign e_discard = x_discard_q;
+  assign e_stream  = x_stream_q;
+  assign e_tag     = x_tag_q;
 
 endmodule

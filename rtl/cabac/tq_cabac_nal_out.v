@@ -7,6 +7,7 @@ module tq_cabac_nal_out (
     input  wire        rst_n,
     output wire        advance,
     output wire        idle,
+    output wire        eop_in,
     output wire        eop_load,
     output wire        eop_discard,
     input  wire        eop_hold,
@@ -202,7 +203,8 @@ module tq_cabac_nal_out (
     end
   end
 
-  assign eop_load     = load && beat_last && eop_q;
+  assign eop_in       = take && e_last && e_eop;
+  assign eop_load     = load_last && eop_q;
   assign eop_discard  = discard_q;
   assign idle         = !held_q && !out_valid_q && !skid_valid_q;
 
