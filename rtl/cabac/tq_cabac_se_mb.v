@@ -160,12 +160,10 @@ module tq_cabac_se_mb (
   reg [NCOMP-1:0] mvd_neg_q;
   reg [NCOMP*MVD_W-1:0] mvd_w_q;
   reg [NCOMP*TQC_AMVD_W-1:0] mvd_sat_q;
-  reg [NCOMP*4-1:0] mvd_msb_q;
   wire [NCOMP*MVD_W-1:0] mvd_w_in;
   wire [NCOMP-1:0] mvd_neg_in;
   wire [NCOMP-1:0] mvd_zero_in;
   wire [NCOMP*TQC_AMVD_W-1:0] mvd_sat_in;
-  wire [NCOMP*4-1:0] mvd_msb_in;
 
   genvar g;
   generate
@@ -181,7 +179,6 @@ module tq_cabac_se_mb (
           comp[MVD_W-1:0] - 1'b1;
       assign mvd_sat_in[TQC_AMVD_W*g+:TQC_AMVD_W] = mvd_zero_q[g] ? {TQC_AMVD_W{1'b0}} :
           (sat ? {TQC_AMVD_W{1'b1}} : wval[TQC_AMVD_W-1:0] + 1'b1);
-      assign mvd_msb_in[4*g+:4] = msb14(wval);
     end
   endgenerate
 
@@ -200,10 +197,8 @@ module tq_cabac_se_mb (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mvd_sat_q <= {NCOMP * TQC_AMVD_W{1'b0}};
-      mvd_msb_q <= {NCOMP * 4{1'b0}};
     end else begin
       mvd_sat_q <= mvd_sat_in;
-      mvd_msb_q <= mvd_msb_in;
     end
   end
 
@@ -227,59 +222,86 @@ module tq_cabac_se_mb (
   reg [2:0] cn_q;
   reg [3:0] suf_q;
 
-  // current MVD component
+  // The current MVD component is held in its own registers, loaded at the
+  // MB's go and at each step to the next component, so that the element
+  // logic does not select it by cn_q. Its top bit is found a cycle after the
+  // load, which is early enough because it is first needed at the ninth bin.
+  reg cn_zero;
+  reg cn_neg;
+  reg [MVD_W-1:0] cn_w;
+  reg cn_big;
+  reg [3:0] cn_msb;
   wire cn_y = cn_q[0];
-  wire [1:0] cn_part = cn_q[2:1];
-  wire cn_zero = mvd_zero_q[cn_q];
-  wire cn_neg = mvd_neg_q[cn_q];
-  wire [MVD_W-1:0] cn_w = mvd_w_q[MVD_W*cn_q+:MVD_W];
-  wire [3:0] cn_msb = mvd_msb_q[4*cn_q+:4];
-  wire cn_big = cn_w > 14'd7;
   wire [15:0] cn_w_pad = {2'd0, cn_w};
   wire [63:0] rem_pad = {16'd0, mb_rem};
+  wire [2:0] cn_load = mb_go ? 3'd0 : cn_q + 3'd1;
+  wire [MVD_W-1:0] cn_load_w = mvd_w_q[MVD_W*cn_load+:MVD_W];
 
-  // absMvdComp of neighbors A and B of the current partition
+  // absMvdComp of neighbors A and B of each component, and its ctxIdxInc for
+  // the first bin, registered for all components while the MB waits
   reg [TQC_AMVD_W-1:0] mvd_nbr_a;
   reg [TQC_AMVD_W-1:0] mvd_nbr_b;
+  reg [TQC_AMVD_W:0] mvd_sum;
+  reg [2*NCOMP-1:0] mvd_inc0_all;
+  reg [2*NCOMP-1:0] mvd_inc0_q;
+  reg comp_y;
+  reg [1:0] comp_part;
+  integer c;
+
   always @(*) begin
-    mvd_nbr_a = nbr_mvd_a[TQC_AMVD_W*{1'b0, cn_y}+:TQC_AMVD_W];
-    mvd_nbr_b = nbr_mvd_b[TQC_AMVD_W*{1'b0, cn_y}+:TQC_AMVD_W];
-    case (mb_type)
-      TQC_MB_P16X8: begin
-        if (cn_part == 2'd1) begin
-          mvd_nbr_a = nbr_mvd_a[TQC_AMVD_W*{1'b1, cn_y}+:TQC_AMVD_W];
-          mvd_nbr_b = mvd_sat_q[TQC_AMVD_W*{2'd0, cn_y}+:TQC_AMVD_W];
+    for (c = 0; c < NCOMP; c = c + 1) begin
+      comp_y = c[0];
+      comp_part = c[2:1];
+      mvd_nbr_a = nbr_mvd_a[TQC_AMVD_W*{1'b0, comp_y}+:TQC_AMVD_W];
+      mvd_nbr_b = nbr_mvd_b[TQC_AMVD_W*{1'b0, comp_y}+:TQC_AMVD_W];
+      case (mb_type)
+        TQC_MB_P16X8: begin
+          if (comp_part == 2'd1) begin
+            mvd_nbr_a = nbr_mvd_a[TQC_AMVD_W*{1'b1, comp_y}+:TQC_AMVD_W];
+            mvd_nbr_b = mvd_sat_q[TQC_AMVD_W*{2'd0, comp_y}+:TQC_AMVD_W];
+          end
         end
-      end
-      TQC_MB_P8X16: begin
-        if (cn_part == 2'd1) begin
-          mvd_nbr_a = mvd_sat_q[TQC_AMVD_W*{2'd0, cn_y}+:TQC_AMVD_W];
-          mvd_nbr_b = nbr_mvd_b[TQC_AMVD_W*{1'b1, cn_y}+:TQC_AMVD_W];
+        TQC_MB_P8X16: begin
+          if (comp_part == 2'd1) begin
+            mvd_nbr_a = mvd_sat_q[TQC_AMVD_W*{2'd0, comp_y}+:TQC_AMVD_W];
+            mvd_nbr_b = nbr_mvd_b[TQC_AMVD_W*{1'b1, comp_y}+:TQC_AMVD_W];
+          end
         end
-      end
-      TQC_MB_P8X8: begin
-        case (cn_part)
-          2'd1: begin
-            mvd_nbr_a = mvd_sat_q[TQC_AMVD_W*{2'd0, cn_y}+:TQC_AMVD_W];
-            mvd_nbr_b = nbr_mvd_b[TQC_AMVD_W*{1'b1, cn_y}+:TQC_AMVD_W];
-          end
-          2'd2: begin
-            mvd_nbr_a = nbr_mvd_a[TQC_AMVD_W*{1'b1, cn_y}+:TQC_AMVD_W];
-            mvd_nbr_b = mvd_sat_q[TQC_AMVD_W*{2'd0, cn_y}+:TQC_AMVD_W];
-          end
-          2'd3: begin
-            mvd_nbr_a = mvd_sat_q[TQC_AMVD_W*{2'd2, cn_y}+:TQC_AMVD_W];
-            mvd_nbr_b = mvd_sat_q[TQC_AMVD_W*{2'd1, cn_y}+:TQC_AMVD_W];
-          end
-          default: ;
-        endcase
-      end
-      default: ;
-    endcase
+        TQC_MB_P8X8: begin
+          case (comp_part)
+            2'd1: begin
+              mvd_nbr_a = mvd_sat_q[TQC_AMVD_W*{2'd0, comp_y}+:TQC_AMVD_W];
+              mvd_nbr_b = nbr_mvd_b[TQC_AMVD_W*{1'b1, comp_y}+:TQC_AMVD_W];
+            end
+            2'd2: begin
+              mvd_nbr_a = nbr_mvd_a[TQC_AMVD_W*{1'b1, comp_y}+:TQC_AMVD_W];
+              mvd_nbr_b = mvd_sat_q[TQC_AMVD_W*{2'd0, comp_y}+:TQC_AMVD_W];
+            end
+            2'd3: begin
+              mvd_nbr_a = mvd_sat_q[TQC_AMVD_W*{2'd2, comp_y}+:TQC_AMVD_W];
+              mvd_nbr_b = mvd_sat_q[TQC_AMVD_W*{2'd1, comp_y}+:TQC_AMVD_W];
+            end
+            default: ;
+          endcase
+        end
+        default: ;
+      endcase
+      mvd_sum = {1'b0, mvd_nbr_a} + {1'b0, mvd_nbr_b};
+      mvd_inc0_all[2*c+:2] = (mvd_sum < 7'd3) ? 2'd0 : ((mvd_sum > 7'd32) ? 2'd2 : 2'd1);
+    end
   end
 
-  wire [TQC_AMVD_W:0] mvd_sum = {1'b0, mvd_nbr_a} + {1'b0, mvd_nbr_b};
-  wire [1:0] mvd_inc0 = (mvd_sum < 7'd3) ? 2'd0 : ((mvd_sum > 7'd32) ? 2'd2 : 2'd1);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mvd_inc0_q <= {2 * NCOMP{1'b0}};
+      cn_msb     <= 4'd0;
+    end else begin
+      mvd_inc0_q <= mvd_inc0_all;
+      cn_msb     <= msb14(cn_w);
+    end
+  end
+
+  wire [1:0] mvd_inc0 = mvd_inc0_q[2*cn_q+:2];
   wire [8:0] mvd_base = cn_y ? 9'd47 : 9'd40;
   wire [2:0] mvd_inc = (k_q == 6'd0) ? {1'b0, mvd_inc0} : (k_q > 6'd3) ? 3'd6 : (k_q[2:0] + 3'd2);
   wire mvd_pre_end = cn_zero || (cn_big ? (k_q == 6'd8) : (k_q[3:0] == cn_w[3:0] + 4'd1));
@@ -473,6 +495,22 @@ module tq_cabac_se_mb (
   // ---------------------------------------------------------------------------
   // Element sequencing
   // ---------------------------------------------------------------------------
+  wire cn_step = fire && (((elem_q == E_MVD) && cn_zero) || (elem_q == E_MVD_SIGN));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cn_zero <= 1'b0;
+      cn_neg  <= 1'b0;
+      cn_w    <= {MVD_W{1'b0}};
+      cn_big  <= 1'b0;
+    end else if (!mb_clear && (mb_go || cn_step)) begin
+      cn_zero <= mvd_zero_q[cn_load];
+      cn_neg  <= mvd_neg_q[cn_load];
+      cn_w    <= cn_load_w;
+      cn_big  <= cn_load_w > 14'd7;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       elem_q <= E_IDLE;

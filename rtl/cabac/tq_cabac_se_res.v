@@ -291,6 +291,7 @@ module tq_cabac_se_res (
   reg [TQC_REC_W-1:0] bq_data[0:BEATQ_DEPTH-1];
   reg [7:0] bq_lanes[0:BEATQ_DEPTH-1];
   reg [BEATQ_DEPTH-1:0] bq_final;
+  reg [BEATQ_DEPTH-1:0] bq_single;
   reg [1:0] bq_wptr_q;
   reg [1:0] bq_rptr_q;
   reg [2:0] bq_count_q;
@@ -299,6 +300,11 @@ module tq_cabac_se_res (
   wire [7:0] bq_head_lanes = bq_lanes[bq_rptr_q];
   wire [TQC_REC_W-1:0] bq_head_data = bq_data[bq_rptr_q];
   wire bq_head_final = bq_final[bq_rptr_q];
+
+  // Each entry keeps a flag for one lane or none left, so that the pop
+  // decision does not wait for the lane search.
+  wire bq_head_single = bq_single[bq_rptr_q];
+  wire ret_single = (ret_lanes_q & (ret_lanes_q - 8'd1)) == 8'd0;
 
   // highest lane of the head beat
   reg [2:0] x_lane;
@@ -310,9 +316,10 @@ module tq_cabac_se_res (
   end
 
   wire [7:0] x_rest = bq_head_lanes & ~(8'd1 << x_lane);
+  wire x_rest_single = (x_rest & (x_rest - 8'd1)) == 8'd0;
   reg [4:0] lv_pend_q;
   wire x_fire = bq_head_valid && (lv_pend_q < LEVQ_DEPTH[4:0]) && !res_clear && !res_arm;
-  assign beat_pop = x_fire && (x_rest == 8'd0);
+  assign beat_pop = x_fire && bq_head_single;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -320,6 +327,7 @@ module tq_cabac_se_res (
       bq_rptr_q  <= 2'd0;
       bq_count_q <= 3'd0;
       bq_final   <= {BEATQ_DEPTH{1'b0}};
+      bq_single  <= {BEATQ_DEPTH{1'b0}};
       for (k = 0; k < BEATQ_DEPTH; k = k + 1) begin
         bq_lanes[k] <= 8'd0;
       end
@@ -329,15 +337,17 @@ module tq_cabac_se_res (
       bq_count_q <= 3'd0;
     end else begin
       if (ret_valid_q) begin
-        bq_lanes[bq_wptr_q] <= ret_lanes_q;
-        bq_final[bq_wptr_q] <= ret_final_q;
+        bq_lanes[bq_wptr_q]  <= ret_lanes_q;
+        bq_final[bq_wptr_q]  <= ret_final_q;
+        bq_single[bq_wptr_q] <= ret_single;
         bq_wptr_q           <= bq_wptr_q + 2'd1;
       end
       if (x_fire) begin
         if (beat_pop) begin
           bq_rptr_q <= bq_rptr_q + 2'd1;
         end else begin
-          bq_lanes[bq_rptr_q] <= x_rest;
+          bq_lanes[bq_rptr_q]  <= x_rest;
+          bq_single[bq_rptr_q] <= x_rest_single;
         end
       end
       bq_count_q <= bq_count_q + {2'd0, ret_valid_q} - {2'd0, beat_pop};
@@ -376,7 +386,7 @@ module tq_cabac_se_res (
 
   always @(posedge clk) begin
     p1_level_q <= bq_head_data[TQC_LEVEL_W*x_lane+:TQC_LEVEL_W];
-    p1_last_q  <= bq_head_final && (x_rest == 8'd0);
+    p1_last_q  <= bq_head_final && bq_head_single;
     p2_sign_q  <= p1_level_q[TQC_LEVEL_W-1];
     p2_abs_q   <= p1_level_q[TQC_LEVEL_W-1] ? (~p1_level_q + 1'b1) : p1_level_q;
     p2_last_q  <= p1_last_q;
