@@ -32,3 +32,6 @@ formal:
 	  else echo "FAIL $$1 ($${secs} s) log: $$dir.log"; fi' _ {} \
 	  | tee $(FORMAL_OUT)/results.txt
 	@test $$(grep -c '^PASS' $(FORMAL_OUT)/results.txt) -eq $(words $(FORMAL_TASKS))
+
+# CABAC coder proofs
+include dv/cabac/formal/formal.mk
