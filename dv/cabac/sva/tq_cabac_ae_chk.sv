@@ -50,8 +50,11 @@ module tq_cabac_ae_chk (
   // ---------------------------------------------------------------------------
   a_se_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      se_tok_valid && !ae_se_ready |=> se_tok_valid && $stable(se_tok_kind) &&
-      $stable(se_tok_data))
+      se_tok_valid && !ae_se_ready |=> se_tok_valid && $stable(
+      se_tok_kind
+  ) && $stable(
+      se_tok_data
+  ))
   else begin
     errors++;
     $error("sequencer token changed while stalled");
@@ -59,8 +62,11 @@ module tq_cabac_ae_chk (
 
   a_ae_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ae_tok_valid && !nal_ae_ready |=> ae_tok_valid && $stable(ae_tok_kind) &&
-      $stable(ae_tok_data))
+      ae_tok_valid && !nal_ae_ready |=> ae_tok_valid && $stable(
+      ae_tok_kind
+  ) && $stable(
+      ae_tok_data
+  ))
   else begin
     errors++;
     $error("coder token changed while stalled");
@@ -94,15 +100,16 @@ module tq_cabac_ae_chk (
 
   a_ctx_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      se_tok_valid && se_bin && se_mode == MODE_REGULAR |-> ctx_used(se_ctx))
+      se_tok_valid && se_bin && se_mode == MODE_REGULAR |-> ctx_used(
+      se_ctx
+  ))
   else begin
     errors++;
     $error("regular bin on context %0d outside the coded set", se_ctx);
   end
 
   a_no_bin_in_init :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      a_fire && head_kind != SE_CUT |-> !init_busy)
+  assert property (@(posedge clk) disable iff (!rst_n) a_fire && head_kind != SE_CUT |-> !init_busy)
   else begin
     errors++;
     $error("bin or slice coded during initialization");
@@ -122,7 +129,7 @@ module tq_cabac_ae_chk (
   // SLICE and CUT payloads leave in the order they came, none lost or doubled.
   // An END leaves only for a terminating bin of value 1, and DATA only inside
   // an open slice.
-  logic [51:0] passed_q[$];
+  logic [51:0] passed_q   [$];
   int          flushes_in;
   int          ends_out;
   bit          open_in;
@@ -179,6 +186,48 @@ module tq_cabac_ae_chk (
           errors++;
           $error("DATA outside a slice");
         end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Control tokens in one order
+  // ---------------------------------------------------------------------------
+  // The formal proof of the coder checks the same order. SLICE, CUT and the
+  // terminating bin of value 1 go in, SLICE, CUT and END (with the bin's
+  // picture-end mark) come out, one for one and in the same order. The bound on
+  // those inside the coder is loose.
+  localparam int CTRL_IN_FLIGHT = 16;
+
+  logic [51:0] control_q   [$];
+  logic        flush_in;
+  logic [51:0] control_in;
+  logic [51:0] control_out;
+
+  assign flush_in = se_bin && se_mode == MODE_TERMINATE && se_tok_data[0];
+  assign control_in = flush_in ? {AE_END, 49'd0, se_tok_data[12]} : {se_tok_kind, se_tok_data};
+  assign control_out = ae_tok_kind == AE_END ? {AE_END, 49'd0, ae_tok_data[0]} :
+      {ae_tok_kind, ae_tok_data};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      control_q.delete();
+    end else begin
+      if (ae_fire && ae_tok_kind != AE_DATA) begin
+        a_control_order :
+        assert (control_q.size() != 0 && control_q[0] == control_out)
+        else begin
+          errors++;
+          $error("SLICE, CUT or END out of order, lost or doubled");
+        end
+        if (control_q.size() != 0) void'(control_q.pop_front());
+      end
+      if (se_fire && (!se_bin || flush_in)) control_q.push_back(control_in);
+      a_control_in_flight :
+      assert (control_q.size() <= CTRL_IN_FLIGHT)
+      else begin
+        errors++;
+        $error("%0d control tokens inside the coder", control_q.size());
       end
     end
   end

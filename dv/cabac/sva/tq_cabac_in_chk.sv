@@ -46,7 +46,11 @@ module tq_cabac_in_chk (
     input logic        rec_entry_q,
     input logic        alloc_go,
     input logic        alloc_aux,
-    input logic [ 1:0] slot_tail
+    input logic [ 1:0] slot_tail,
+    input logic [ 2:0] alloc_stream,
+    input logic [ 3:0] alloc_tag,
+    input logic [ 7:0] alloc_x,
+    input logic [ 7:0] alloc_y
 );
 
   localparam logic [2:0] ST_COMMIT = 3'd4;
@@ -66,7 +70,8 @@ module tq_cabac_in_chk (
 
   always @(posedge clk) begin
     if (!rst_n && reset_seen) begin
-      a_ready_in_reset : assert (!s_rec_tready)
+      a_ready_in_reset :
+      assert (!s_rec_tready)
       else $error("record input ready during reset");
     end
     reset_seen <= !rst_n;
@@ -185,6 +190,57 @@ module tq_cabac_in_chk (
   assert property (in_top_rd_valid |=> !in_top_rd_valid)
   else $error("in_top_rd_valid high two cycles");
 
+  // ---------------------------------------------------------------------------
+  // Slots in allocation order
+  // ---------------------------------------------------------------------------
+  // The formal proof of the slots checks the same model: the allocated slots
+  // with their stream, tag and position, oldest first, against the head slot.
+  logic [ 1:0] model_slot  [4];
+  logic [22:0] model_mb    [4];
+  logic [ 2:0] model_count;
+  logic [ 3:0] model_held;
+  logic        release_go;
+
+  assign release_go = se_mb_done && in_mb_valid;
+
+  always_comb begin
+    model_held = '0;
+    for (int k = 0; k < 4; k++) begin
+      if (3'(k) < model_count) model_held[model_slot[k]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_count <= '0;
+      for (int k = 0; k < 4; k++) begin
+        model_slot[k] <= '0;
+        model_mb[k]   <= '0;
+      end
+    end else begin
+      for (int k = 0; k < 4; k++) begin
+        if (alloc_go && 3'(k) == model_count - 3'(release_go)) begin
+          model_slot[k] <= slot_tail;
+          model_mb[k]   <= {alloc_stream, alloc_tag, alloc_x, alloc_y};
+        end else if (release_go && k < 3) begin
+          model_slot[k] <= model_slot[k+1];
+          model_mb[k]   <= model_mb[k+1];
+        end
+      end
+      model_count <= model_count + 3'(alloc_go) - 3'(release_go);
+    end
+  end
+
+  a_slots_as_allocated :
+  assert property (model_count <= 3'd4 && slot_count == model_count && slot_occupied == model_held)
+  else $error("slots %b held, %0d allocated and not released", slot_occupied, model_count);
+  a_alloc_free_slot :
+  assert property (alloc_go |-> model_count != 3'd4 && !slot_occupied[slot_tail]);
+  a_head_oldest :
+  assert property (in_mb_valid |-> model_count != 3'd0 && in_mb_slot == model_slot[0] &&
+                   {in_mb_stream, in_mb_tag, in_mb_x, in_mb_y} == model_mb[0])
+  else $error("slot %0d presented out of allocation order", in_mb_slot);
+
   c_cut_slot :
   cover property (in_mb_valid && in_mb_cut && se_mb_done);
   c_read_stall :
@@ -238,5 +294,9 @@ bind tq_cabac_in tq_cabac_in_chk u_tq_cabac_in_chk (
     .rec_entry_q      (rec_entry_q),
     .alloc_go         (alloc_go),
     .alloc_aux        (alloc_aux),
-    .slot_tail        (slot_tail)
+    .slot_tail        (slot_tail),
+    .alloc_stream     (alloc_stream),
+    .alloc_tag        (alloc_tag),
+    .alloc_x          (hdr_x),
+    .alloc_y          (hdr_y)
 );

@@ -120,7 +120,9 @@ module tq_cabac_regs_chk (
   // Abort and binding
   // ---------------------------------------------------------------------------
   a_abort_after_write :
-  assert property (past_ok && regs_abort_valid |-> $past(pready && pwrite && write_ok_q && wr_abort_q));
+  assert property (past_ok && regs_abort_valid |-> $past(
+      pready && pwrite && write_ok_q && wr_abort_q
+  ));
   a_abort_taken :
   assert property (pready && pwrite && write_ok_q && wr_abort_q |=> regs_abort_valid);
   a_bind_done_pulse :
@@ -143,33 +145,48 @@ bind tq_cabac_regs tq_cabac_regs_chk u_tq_cabac_regs_chk (.*);
 // Slice queues
 // -----------------------------------------------------------------------------
 module tq_cabac_regs_queue_chk (
-    input logic         clk,
-    input logic         rst_n,
-    input logic [  1:0] state_q       [0:31],
-    input logic [  2:0] count_q       [ 0:7],
-    input logic [  7:0] order_q       [ 0:7],
-    input logic         copy_active_q,
-    input logic         copy_write,
-    input logic [  2:0] push_stream_q,
-    input logic [  1:0] push_slot_q,
-    input logic         push_commit,
-    input logic         push_append,
-    input logic         push_start,
-    input logic         nal_hdr_rd_valid,
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 1:0] state_q         [0:31],
+    input logic [ 2:0] count_q         [ 0:7],
+    input logic [ 7:0] order_q         [ 0:7],
+    input logic        copy_active_q,
+    input logic        copy_write,
+    input logic [ 2:0] push_stream_q,
+    input logic [ 1:0] push_slot_q,
+    input logic        push_commit,
+    input logic        push_append,
+    input logic        push_start,
+    input logic        nal_hdr_rd_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // the line number does not matter here
-    input logic [  7:0] nal_hdr_rd_addr,
+    input logic [ 7:0] nal_hdr_rd_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic         nal_rel_valid,
-    input logic [  4:0] nal_rel_entry,
-    input logic         bind_take,
-    input logic [  4:0] head_entry,
-    input logic         wait_q,
-    input logic         regs_bind_done,
-    input logic [  1:0] regs_bind_result,
-    input logic         in_bind_valid,
-    input logic         regs_abort_valid,
-    input logic         in_close_valid
+    input logic        nal_rel_valid,
+    input logic [ 4:0] nal_rel_entry,
+    input logic        bind_take,
+    input logic [ 4:0] head_entry,
+    input logic        wait_q,
+    input logic        regs_bind_done,
+    input logic [ 1:0] regs_bind_result,
+    input logic        in_bind_valid,
+    input logic        regs_abort_valid,
+    input logic        in_close_valid,
+    input logic [31:0] queue_level,
+    input logic [ 3:0] ent_tag_q       [0:31],
+    input logic [ 7:0] ent_x_q         [0:31],
+    input logic [ 7:0] ent_y_q         [0:31],
+    input logic [ 3:0] push_tag,
+    input logic [ 2:0] in_close_stream,
+    input logic [ 3:0] in_close_tag,
+    input logic [ 2:0] abort_stream_q,
+    input logic [ 3:0] abort_tag_q,
+    input logic [ 2:0] in_bind_stream,
+    input logic [ 3:0] in_bind_tag,
+    input logic [ 7:0] in_bind_x,
+    input logic [ 7:0] in_bind_y,
+    input logic        in_bind_first,
+    input logic [ 4:0] regs_bind_entry
 );
 
   localparam logic [1:0] ST_FREE = 2'd0;
@@ -272,6 +289,145 @@ module tq_cabac_regs_queue_chk (
   assert property (bind_take |=> regs_bind_done && regs_bind_result == 2'd0);
   a_wait_needs_request :
   assert property (wait_q |-> $past(in_bind_valid));
+
+  // ---------------------------------------------------------------------------
+  // Reference model of entry states and queue order
+  // ---------------------------------------------------------------------------
+  // The formal proof of the queues checks the same model. older_q[e][k] is
+  // set when entry k of the stream of e was queued before e. An entry is
+  // discarded when it and every older queued entry carry the tag of a close or
+  // abort of the cycle.
+  logic [ 1:0] model_state        [32];
+  logic [ 3:0] model_tag          [32];
+  logic [ 3:0] older_q            [32];
+  logic [ 7:0] model_closed_valid;
+  logic [ 3:0] model_closed_tag   [ 8];
+  logic [ 1:0] model_next         [32];
+  logic [31:0] model_queued;
+  logic [31:0] model_tag_hit;
+  logic [31:0] model_discard;
+  logic [31:0] model_oldest;
+  logic        model_push;
+  logic        model_push_closed;
+
+  assign model_push_closed = (model_closed_valid[push_stream_q] &&
+      model_closed_tag[push_stream_q] == push_tag) ||
+      (in_close_valid && in_close_stream == push_stream_q && in_close_tag == push_tag) ||
+      (regs_abort_valid && abort_stream_q == push_stream_q && abort_tag_q == push_tag);
+  assign model_push = push_commit && !model_push_closed;
+
+  always_comb begin
+    for (int e = 0; e < 32; e++) begin
+      model_queued[e] = model_state[e] == ST_QUEUED;
+      model_tag_hit[e] = (in_close_valid && in_close_stream == 3'(e / 4) &&
+          in_close_tag == model_tag[e]) ||
+          (regs_abort_valid && abort_stream_q == 3'(e / 4) && abort_tag_q == model_tag[e]);
+    end
+    for (int e = 0; e < 32; e++) begin
+      model_discard[e] = model_queued[e] && model_tag_hit[e];
+      model_oldest[e]  = model_queued[e];
+      for (int k = 0; k < 4; k++) begin
+        if (older_q[e][k] && model_queued[(e/4)*4+k]) begin
+          model_oldest[e] = 1'b0;
+          if (!model_tag_hit[(e/4)*4+k]) model_discard[e] = 1'b0;
+        end
+      end
+    end
+    for (int e = 0; e < 32; e++) begin
+      model_next[e] = model_state[e];
+      if (model_discard[e]) model_next[e] = ST_FREE;
+      if (bind_take && head_entry == 5'(e)) model_next[e] = ST_TAKEN;
+      if (nal_rel_valid && nal_rel_entry == 5'(e)) model_next[e] = ST_FREE;
+      if (model_push && push_entry == 5'(e)) model_next[e] = ST_QUEUED;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < 32; e++) begin
+        model_state[e] <= ST_FREE;
+        model_tag[e]   <= '0;
+        older_q[e]     <= '0;
+      end
+      for (int s = 0; s < 8; s++) model_closed_tag[s] <= '0;
+      model_closed_valid <= '0;
+    end else begin
+      for (int e = 0; e < 32; e++) begin
+        model_state[e] <= model_next[e];
+        if (model_push && push_entry == 5'(e)) begin
+          model_tag[e] <= push_tag;
+          for (int k = 0; k < 4; k++) begin
+            older_q[e][k] <= model_next[(e/4)*4+k] == ST_QUEUED && k != e % 4;
+          end
+        end else if (model_push && push_stream_q == 3'(e / 4)) begin
+          older_q[e][push_slot_q] <= 1'b0;
+        end
+      end
+      for (int s = 0; s < 8; s++) begin
+        if (regs_abort_valid && abort_stream_q == 3'(s)) begin
+          model_closed_valid[s] <= 1'b1;
+          model_closed_tag[s]   <= abort_tag_q;
+        end else if (in_close_valid && in_close_stream == 3'(s)) begin
+          model_closed_valid[s] <= 1'b1;
+          model_closed_tag[s]   <= in_close_tag;
+        end else if (bind_take && in_bind_first && in_bind_stream == 3'(s) &&
+                     model_closed_tag[s] != in_bind_tag) begin
+          model_closed_valid[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // model against the queue
+  logic [2:0] model_held[8];
+  logic [7:0] order_ok;
+
+  always_comb begin
+    for (int s = 0; s < 8; s++) begin
+      model_held[s] = '0;
+      for (int k = 0; k < 4; k++) model_held[s] += 3'(model_state[4*s+k] != ST_FREE);
+      order_ok[s] = 1'b1;
+      for (int k = 0; k < 3; k++) begin
+        if (3'(k + 1) < count_q[s] && !older_q[4*s+order_q[s][2*k+2+:2]][order_q[s][2*k+:2]]) begin
+          order_ok[s] = 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < 32; e++) begin : g_model
+    a_state_model :
+    assert property (state_q[e] == model_state[e])
+    else $error("entry %0d in state %0d, model %0d", e, state_q[e], model_state[e]);
+  end
+
+  for (genvar s = 0; s < 8; s++) begin : g_level
+    a_level_held :
+    assert property (queue_level[4*s+:4] == {1'b0, model_held[s]})
+    else $error("Q_LEVEL of stream %0d is %0d, %0d held", s, queue_level[4*s+:4], model_held[s]);
+  end
+
+  a_list_in_push_order :
+  assert property (&order_ok);
+  a_push_kept :
+  assert property (push_commit |-> push_append == model_push);
+  a_bind_oldest :
+  assert property (bind_take |-> model_oldest[head_entry] && head_entry[4:2] == in_bind_stream &&
+                   model_tag[head_entry] == in_bind_tag && ent_x_q[head_entry] == in_bind_x &&
+                   ent_y_q[head_entry] == in_bind_y);
+  a_bind_ok_entry :
+  assert property (bind_take |=> regs_bind_entry == $past(head_entry));
+
+  // A request seen with a queued entry and no close or abort of its stream
+  // is answered in the next cycle.
+  logic bind_stalled;
+
+  assign bind_stalled = (in_close_valid && in_close_stream == in_bind_stream) ||
+      (regs_abort_valid && abort_stream_q == in_bind_stream);
+
+  a_bind_progress :
+  assert property (in_bind_valid && !regs_bind_done && !bind_stalled &&
+                   count_q[in_bind_stream] != 3'd0 |=> regs_bind_done);
 
   c_wait_then_bind :
   cover property (wait_q ##[1:$] regs_bind_done && regs_bind_result == 2'd0);
