@@ -7,6 +7,9 @@ import re
 import sys
 
 out, exclusions, target, known_list = sys.argv[1], sys.argv[2], float(sys.argv[3]), sys.argv[4]
+# counted sources, and whether the test plan names cover points for them
+area = sys.argv[5] if len(sys.argv) > 5 else "rtl/core/"
+plan_points = area == "rtl/core/"
 errors = []
 
 # runs, where a failing test of the known-issue list is reported and not counted
@@ -30,14 +33,14 @@ for number, line in enumerate(open(exclusions), 1):
     elif line.startswith("coverage_off"):
         errors.append(f"{exclusions}:{number}: exclusion without its first line and reason")
 
-# lcov records of rtl/core, written by verilator_coverage
+# lcov records of the counted sources, written by verilator_coverage
 found = {"DA": 0, "BRDA": 0}
 hit = {"DA": 0, "BRDA": 0}
 in_core = False
 for line in open(f"{out}/coverage.info"):
     tag, _, value = line.strip().partition(":")
     if tag == "SF":
-        in_core = "rtl/core/" in value
+        in_core = area in value
     elif tag in found and in_core:
         found[tag] += 1
         hit[tag] += value.rsplit(",", 1)[1] not in ("0", "-")
@@ -45,7 +48,7 @@ for line in open(f"{out}/coverage.info"):
         errors.append(f"unparsed coverage line: {line.strip()}")
 for tag, name in (("DA", "lines"), ("BRDA", "branches")):
     share = 100.0 * hit[tag] / found[tag] if found[tag] else 0.0
-    print(f"rtl/core {name:<9} {hit[tag]:>6} of {found[tag]:<6} {share:5.1f}%")
+    print(f"{area.rstrip('/')} {name:<9} {hit[tag]:>6} of {found[tag]:<6} {share:5.1f}%")
     if share < target:
         errors.append(f"{name} {share:.1f}% below {target:.0f}%")
 
@@ -56,10 +59,13 @@ for state, name, *_ in results:
                                    re.M):
         points[point] = points.get(point, 0) + int(count) * (state == "PASS")
 missed = [point for point, count in points.items() if count == 0]
-print(f"cover points hit {len(points) - len(missed)} of {len(points)}")
-errors += [f"cover point missed: {point}" for point in missed]
-if not points:
-    errors.append("no cover-point counts in the run logs")
+if plan_points:
+    print(f"cover points hit {len(points) - len(missed)} of {len(points)}")
+    errors += [f"cover point missed: {point}" for point in missed]
+    if not points:
+        errors.append("no cover-point counts in the run logs")
+else:
+    print("cover points: none named in the test plan")
 
 for error in errors:
     print(f"FAIL: {error}")
