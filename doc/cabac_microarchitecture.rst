@@ -499,9 +499,13 @@ Inside an MB, elements and blocks follow each other with no idle cycle.
 The MB engine steps through the elements with a bin counter, a block counter
 for the intra modes and a component counter for the MVDs. At ``se_mb_start``
 it registers each MVD component's sign, zero flag and magnitude minus one,
-and one cycle later its magnitude saturated to 6 bits and the position of
-its top bit, which give the UEG3 prefix, the Exp-Golomb suffix and the inner
-absMvdComp terms. The mapped ``mb_qp_delta`` is registered at the same time.
+and one cycle later its magnitude saturated to 6 bits, which gives the inner
+absMvdComp terms. The component being coded is copied into its own registers
+when the MB engine starts and at each step to the next component, and the
+position of its top bit, which gives the Exp-Golomb suffix, is found a cycle
+after the copy. The first bin's ctxIdxInc of every component is registered
+while the MB waits. The mapped ``mb_qp_delta`` is registered at
+``se_mb_start``.
 The carried QP and the previous delta's nonzero flag are updated when the
 ``end_of_slice_flag`` bin is generated.
 
