@@ -549,9 +549,9 @@ Stage Module                 Work
 ===== ====================== ==================================================
 A     ``tq_cabac_ae_ctx``    reads the bin's context state, writes its next
                              state back in the same cycle, and looks up the
-                             LPS range of all four quarters with each one's
-                             renormalized value and shift
-B     ``tq_cabac_ae_range``  range and low update, bin count, flush
+                             LPS range of all four quarters
+B     ``tq_cabac_ae_range``  renormalized LPS ranges and shifts, range and
+                             low update, bin count, flush
 C     ``tq_cabac_ae_out``    packs the bits shifted out of low into bytes
 D     ``tq_cabac_ae_out``    carry resolution, DATA, SLICE, CUT and END tokens
 ===== ====================== ==================================================
@@ -560,19 +560,25 @@ Context states are 7-bit flops for the 248 contexts that the subset codes:
 ctxIdx 3 to 23, 40 to 53, 60 to 69 and 73 to 275. The others read as zero.
 Because stage A writes the next state back as it passes the bin on, a bin on
 the same context in the next cycle reads the updated state, and back-to-back
-bins on one context need no forwarding. The range loop of stage B is the
-4:1 select of the LPS range by ``codIRange[7:6]``, a 9-bit subtract, the MPS
-select and a one-bit shift. low is 10 bits wide. It adds ``codIRange -
-rLPS`` in one carry-save step, and the carry out of its top bit and the bits
-shifted out go to stage C with the bin.
+bins on one context need no forwarding. Stage B forms, for all four quarters
+at once, the MPS range, the renormalized LPS range and shift, and low plus
+``codIRange - rLPS`` shifted by that quarter's amount, and ``codIRange[7:6]``
+selects among them last. low is 10 bits wide. It adds ``codIRange - rLPS``
+in one carry-save step, and the carry out of its top bit and the bits
+shifted out go to stage C with the bin. The bin count steps in two 16-bit
+halves, the upper one on a carry flagged a bin ahead.
 
 On SLICE, ``tq_cabac_ae_init`` writes eight contexts a cycle from the
-constant tables at the slice's SliceQPY (35 groups, 37 cycles), while SLICE
-moves on to the packer. A bin can be accepted into the input buffer during
-the initialization, but it is not coded until the last group is written. A
-SLICE that follows within those cycles waits likewise. Stage B resets range
-to 510 and low to zero, and stage C drops the first bit of the slice, which
-the standard's firstBitFlag suppresses.
+constant tables at the slice's SliceQPY, while SLICE moves on to the packer.
+It skips groups 3 and 4 (ctxIdx 24 to 39), which have no flops, and writes
+33 groups in 37 cycles. The table is read through one-hot group and column
+flags, m x SliceQPY + 16 x n is reduced in carry-save adders and registered,
+and the clipped state is registered before the write. A bin can be accepted
+into the input buffer during the initialization, but it is not coded until
+the last group is written. A SLICE that follows within those cycles waits
+likewise. Stage B resets range to 510 and low to zero, and drops the first
+bit of the slice from the count of the item that carries it, as the
+standard's firstBitFlag suppresses.
 
 Stage D holds the newest byte that a carry can still reach and a 32-bit
 count of the 0xFF bytes behind it. A carry adds one to the held byte and

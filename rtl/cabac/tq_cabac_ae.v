@@ -20,9 +20,7 @@ module tq_cabac_ae (
   localparam integer LANES = 8;
   localparam integer GROUP_W = 6;
   localparam integer STATE_W = 7;
-  localparam integer RANGE_W = 9;
   localparam integer LPS_W = 8;
-  localparam integer SHIFT_W = 3;
   localparam integer QUARTERS = 4;
   localparam integer ITEM_KIND_W = 3;
   localparam integer SKID_W = 2;
@@ -106,8 +104,6 @@ module tq_cabac_ae (
 
   wire rd_lps;
   wire [QUARTERS*LPS_W-1:0] rd_lps_ranges;
-  wire [QUARTERS*RANGE_W-1:0] rd_norm_ranges;
-  wire [QUARTERS*SHIFT_W-1:0] rd_norm_shifts;
 
   tq_cabac_ae_init u_init (
       .clk        (clk),
@@ -130,9 +126,7 @@ module tq_cabac_ae (
       .init_group    (init_group),
       .init_states   (init_states),
       .rd_lps        (rd_lps),
-      .rd_lps_ranges (rd_lps_ranges),
-      .rd_norm_ranges(rd_norm_ranges),
-      .rd_norm_shifts(rd_norm_shifts)
+      .rd_lps_ranges (rd_lps_ranges)
   );
 
   // ---------------------------------------------------------------------------
@@ -152,8 +146,6 @@ module tq_cabac_ae (
       .in_data       (head_data),
       .in_lps        (rd_lps),
       .in_lps_ranges (rd_lps_ranges),
-      .in_norm_ranges(rd_norm_ranges),
-      .in_norm_shifts(rd_norm_shifts),
       .out_valid     (item_valid),
       .out_kind      (item_kind),
       .out_data      (item_data)

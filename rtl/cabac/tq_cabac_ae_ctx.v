@@ -11,9 +11,7 @@ module tq_cabac_ae_ctx (
     init_group,
     init_states,
     rd_lps,
-    rd_lps_ranges,
-    rd_norm_ranges,
-    rd_norm_shifts
+    rd_lps_ranges
 );
 
   `include "tq_cabac_defs.vh"
@@ -24,9 +22,7 @@ module tq_cabac_ae_ctx (
   localparam integer PSTATE_W = 6;
   localparam integer LANES = 8;
   localparam integer GROUP_W = 6;
-  localparam integer RANGE_W = 9;
   localparam integer LPS_W = 8;
-  localparam integer SHIFT_W = 3;
   localparam integer QUARTERS = 4;
   localparam [TQC_CTX_W-1:0] CTX_LIMIT = 9'd276;
 
@@ -45,8 +41,6 @@ module tq_cabac_ae_ctx (
   // lookups for the range stage
   output wire rd_lps;
   output wire [QUARTERS*LPS_W-1:0] rd_lps_ranges;
-  output reg [QUARTERS*RANGE_W-1:0] rd_norm_ranges;
-  output reg [QUARTERS*SHIFT_W-1:0] rd_norm_shifts;
 
   // Contexts of the subset. SI, B-slice, ref_idx and field contexts are never
   // coded, so they get no flops and read as zero.
@@ -65,9 +59,6 @@ module tq_cabac_ae_ctx (
   wire [PSTATE_W-1:0] next_state;
   wire next_mps;
   wire [STATE_W-1:0] next_word;
-  integer q;
-  integer bit_index;
-  integer doublings;
 
   // ---------------------------------------------------------------------------
   // State flops
@@ -107,24 +98,8 @@ module tq_cabac_ae_ctx (
   assign next_word  = {next_mps, next_state};
 
   // ---------------------------------------------------------------------------
-  // LPS ranges, raw and renormalized
+  // LPS ranges
   // ---------------------------------------------------------------------------
   assign rd_lps_ranges = tqc_range_lps_row(cur_state);
-
-  // The LPS range is at least 6, so at most six doublings bring it to 256.
-  always @(*) begin
-    rd_norm_ranges = {QUARTERS * RANGE_W{1'b0}};
-    rd_norm_shifts = {QUARTERS * SHIFT_W{1'b0}};
-    doublings      = 0;
-    for (q = 0; q < QUARTERS; q = q + 1) begin
-      for (bit_index = 1; bit_index < LPS_W; bit_index = bit_index + 1) begin
-        if (rd_lps_ranges[q*LPS_W+bit_index]) begin
-          doublings = LPS_W - bit_index;
-          rd_norm_shifts[q*SHIFT_W+:SHIFT_W] = doublings[SHIFT_W-1:0];
-          rd_norm_ranges[q*RANGE_W+:RANGE_W] = {1'b0, rd_lps_ranges[q*LPS_W+:LPS_W]} << doublings;
-        end
-      end
-    end
-  end
 
 endmodule

@@ -78,10 +78,10 @@ module tq_cabac_ae_out (
   // ===========================================================================
   // Bit packer
   // ===========================================================================
-  // The first bit of a slice is dropped, as the standard's firstBitFlag does.
+  // The first bit of a slice arrives already dropped from its item's count,
+  // as the standard's firstBitFlag does.
   reg [ACC_W-1:0] acc;
   reg [FILL_W-1:0] fill;
-  reg skip_first;
 
   reg p3_valid;
   reg [ITEM_KIND_W-1:0] p3_kind;
@@ -101,7 +101,7 @@ module tq_cabac_ae_out (
   reg [BYTE_W-1:0] packed_byte;
 
   always @(*) begin
-    count       = (skip_first && in_count != {FILL_W{1'b0}}) ? in_count - 1'b1 : in_count;
+    count       = in_count;
     fill_mask   = ~({ACC_W{1'b1}} << fill);
     carry_out   = in_carry && ((acc | ~fill_mask) == {ACC_W{1'b1}});
     acc_carried = (acc + {{(ACC_W - 1) {1'b0}}, in_carry}) & fill_mask;
@@ -116,7 +116,6 @@ module tq_cabac_ae_out (
     if (!rst_n) begin
       acc        <= {ACC_W{1'b0}};
       fill       <= {FILL_W{1'b0}};
-      skip_first <= 1'b1;
       p3_valid   <= 1'b0;
       p3_kind    <= ITEM_BYTE;
       p3_data    <= {TQC_TOK_W{1'b0}};
@@ -125,7 +124,6 @@ module tq_cabac_ae_out (
       p3_kind  <= in_kind;
       p3_data  <= in_data;
       if (in_valid && in_kind == ITEM_BITS) begin
-        if (in_count != {FILL_W{1'b0}}) skip_first <= 1'b0;
         p3_kind                          <= ITEM_BYTE;
         p3_data                          <= {TQC_TOK_W{1'b0}};
         p3_data[BYTE_CARRY_BIT]          <= carry_out;
@@ -147,9 +145,8 @@ module tq_cabac_ae_out (
         p3_data[BYTE_VALID_BIT]          <= fill != {FILL_W{1'b0}};
         p3_data[BYTE_VALUE_LSB+:BYTE_W]  <= {1'b0, acc} << (FILL_BYTE - fill);
       end else if (in_valid && (in_kind == ITEM_SLICE || in_kind == ITEM_CUT)) begin
-        acc        <= {ACC_W{1'b0}};
-        fill       <= {FILL_W{1'b0}};
-        skip_first <= 1'b1;
+        acc  <= {ACC_W{1'b0}};
+        fill <= {FILL_W{1'b0}};
       end
     end
   end

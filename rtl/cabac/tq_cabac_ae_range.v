@@ -12,8 +12,6 @@ module tq_cabac_ae_range (
     in_data,
     in_lps,
     in_lps_ranges,
-    in_norm_ranges,
-    in_norm_shifts,
     out_valid,
     out_kind,
     out_data
@@ -59,8 +57,6 @@ module tq_cabac_ae_range (
   input wire [TQC_TOK_W-1:0] in_data;
   input wire in_lps;
   input wire [QUARTERS*LPS_W-1:0] in_lps_ranges;
-  input wire [QUARTERS*RANGE_W-1:0] in_norm_ranges;
-  input wire [QUARTERS*SHIFT_W-1:0] in_norm_shifts;
 
   // bit packer
   output reg out_valid;
@@ -78,12 +74,20 @@ module tq_cabac_ae_range (
   reg [QUARTERS*LPS_W-1:0] p1_lps_ranges;
   reg [QUARTERS*RANGE_W-1:0] p1_norm_ranges;
   reg [QUARTERS*SHIFT_W-1:0] p1_norm_shifts;
+  integer q;
+  integer bit_index;
+  integer doublings;
 
   // coder state
   reg [RANGE_W-1:0] range_q;
   reg [LOW_W-1:0] low_q;
   reg [TQC_BINS_W-1:0] bin_count;
+  reg bin_count_wrap;
   reg [STEP_W-1:0] step;
+
+  // The first bit of a slice is dropped from the count of the item that
+  // carries it, as the standard's firstBitFlag does.
+  reg skip_first;
 
   wire p1_bin = p1_valid && p1_kind == TQC_SE_BIN;
   wire p1_regular = p1_bin && p1_mode == TQC_MODE_REGULAR;
@@ -97,29 +101,70 @@ module tq_cabac_ae_range (
   // ---------------------------------------------------------------------------
   // Range loop
   // ---------------------------------------------------------------------------
+  // The LPS ranges are renormalized here, beside the range loop, rather than
+  // after the context read. An LPS range is at least 6, so at most six
+  // doublings bring it to 256.
+  always @(*) begin
+    p1_norm_ranges = {QUARTERS * RANGE_W{1'b0}};
+    p1_norm_shifts = {QUARTERS * SHIFT_W{1'b0}};
+    doublings      = 0;
+    for (q = 0; q < QUARTERS; q = q + 1) begin
+      for (bit_index = 1; bit_index < LPS_W; bit_index = bit_index + 1) begin
+        if (p1_lps_ranges[q*LPS_W+bit_index]) begin
+          doublings = LPS_W - bit_index;
+          p1_norm_shifts[q*SHIFT_W+:SHIFT_W] = doublings[SHIFT_W-1:0];
+          p1_norm_ranges[q*RANGE_W+:RANGE_W] = {1'b0, p1_lps_ranges[q*LPS_W+:LPS_W]} << doublings;
+        end
+      end
+    end
+  end
+
+  // Every quarter's MPS range, LPS low and its shift are formed at once from
+  // the four LPS ranges, and the range's quarter picks among them last.
   wire [1:0] quarter = range_q[7:6];
-  wire [LPS_W-1:0] lps_range = p1_lps_ranges[quarter*LPS_W+:LPS_W];
   wire [RANGE_W-1:0] lps_norm = p1_norm_ranges[quarter*RANGE_W+:RANGE_W];
   wire [SHIFT_W-1:0] lps_shift = p1_norm_shifts[quarter*SHIFT_W+:SHIFT_W];
-  wire [RANGE_W-1:0] mps_range = range_q - {1'b0, lps_range};
   wire [RANGE_W-1:0] term_range = range_q - RANGE_TERM;
 
   // low + range - rLPS as one carry-save step; the +1 of the two's
   // complement sits in the free carry LSB
-  wire [LOW_W:0] csa_a = {1'b0, low_q};
-  wire [LOW_W:0] csa_b = {2'b00, range_q};
-  wire [LOW_W:0] csa_c = {3'b111, ~lps_range};
-  wire [LOW_W:0] csa_sum = csa_a ^ csa_b ^ csa_c;
-  wire [LOW_W:0] csa_carry = {(csa_a[LOW_W-1:0] & csa_b[LOW_W-1:0]) |
-                              (csa_a[LOW_W-1:0] & csa_c[LOW_W-1:0]) |
-                              (csa_b[LOW_W-1:0] & csa_c[LOW_W-1:0]), 1'b1};
-  wire [LOW_W:0] low_lps = csa_sum + csa_carry;
+  reg [RANGE_W-1:0] mps_quarter[0:QUARTERS-1];
+  reg [LOW_W:0] lps_low_quarter[0:QUARTERS-1];
+  reg [LOW_W+BITS_W-1:0] lps_shifted_quarter[0:QUARTERS-1];
+  reg [LPS_W-1:0] lps_quarter;
+  reg [LOW_W:0] csa_a;
+  reg [LOW_W:0] csa_b;
+  reg [LOW_W:0] csa_c;
+  reg [LOW_W:0] csa_sum;
+  reg [LOW_W:0] csa_carry;
+  integer qi;
+
+  always @(*) begin
+    for (qi = 0; qi < QUARTERS; qi = qi + 1) begin
+      lps_quarter = p1_lps_ranges[qi*LPS_W+:LPS_W];
+      mps_quarter[qi] = range_q - {1'b0, lps_quarter};
+      csa_a = {1'b0, low_q};
+      csa_b = {2'b00, range_q};
+      csa_c = {3'b111, ~lps_quarter};
+      csa_sum = csa_a ^ csa_b ^ csa_c;
+      csa_carry = {(csa_a[LOW_W-1:0] & csa_b[LOW_W-1:0]) | (csa_a[LOW_W-1:0] & csa_c[LOW_W-1:0]) |
+                   (csa_b[LOW_W-1:0] & csa_c[LOW_W-1:0]), 1'b1};
+      lps_low_quarter[qi] = csa_sum + csa_carry;
+      lps_shifted_quarter[qi] = {{BITS_W{1'b0}}, lps_low_quarter[qi][LOW_W-1:0]} <<
+          p1_norm_shifts[qi*SHIFT_W+:SHIFT_W];
+    end
+  end
+
+  wire [RANGE_W-1:0] mps_range = mps_quarter[quarter];
+  wire [LOW_W:0] low_lps = lps_low_quarter[quarter];
+  wire [LOW_W+BITS_W-1:0] lps_shifted = lps_shifted_quarter[quarter];
   wire [LOW_W:0] low_term = {1'b0, low_q} + {2'b00, term_range};
   wire [LOW_W+1:0] low_bypass = {1'b0, low_q, 1'b0} + (p1_val ? {3'b000, range_q} : {(LOW_W + 2) {1'b0}});
 
   reg [RANGE_W-1:0] next_range;
   reg [LOW_W:0] sum;
   reg [SHIFT_W-1:0] shift;
+  reg [SHIFT_W-1:0] shift_kept;
   reg [LOW_W+BITS_W-1:0] shifted;
 
   always @(*) begin
@@ -140,7 +185,12 @@ module tq_cabac_ae_range (
       next_range = term_range[RANGE_W-1] ? term_range : {term_range[RANGE_W-2:0], 1'b0};
       shift      = {{(SHIFT_W - 1) {1'b0}}, !term_range[RANGE_W-1]};
     end
-    shifted = {{BITS_W{1'b0}}, sum[LOW_W-1:0]} << shift;
+    if (p1_regular && p1_lps) begin
+      shifted = lps_shifted;
+    end else begin
+      shifted = {{BITS_W{1'b0}}, sum[LOW_W-1:0]} << shift;
+    end
+    shift_kept = (skip_first && shift != {SHIFT_W{1'b0}}) ? shift - 1'b1 : shift;
   end
 
   // ---------------------------------------------------------------------------
@@ -168,20 +218,30 @@ module tq_cabac_ae_range (
     if (en && ready) begin
       p1_data        <= in_data;
       p1_lps_ranges  <= in_lps_ranges;
-      p1_norm_ranges <= in_norm_ranges;
-      p1_norm_shifts <= in_norm_shifts;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Coder state and items
   // ---------------------------------------------------------------------------
+  // The bin count steps in two halves, the upper one on a carry flagged a bin
+  // ahead, so that no increment spans all 32 bits.
+  localparam integer COUNT_HALF = TQC_BINS_W / 2;
+
+  wire [TQC_BINS_W-1:0] bin_count_next = {
+    bin_count[TQC_BINS_W-1:COUNT_HALF] + {{(COUNT_HALF - 1) {1'b0}}, bin_count_wrap},
+    bin_count[COUNT_HALF-1:0] + 1'b1
+  };
+  wire bin_count_wrap_next = &bin_count[COUNT_HALF-1:1] && !bin_count[0];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       range_q   <= RANGE_START;
       low_q     <= {LOW_W{1'b0}};
       bin_count      <= {TQC_BINS_W{1'b0}};
+      bin_count_wrap <= 1'b0;
       step      <= STEP_RENORM;
+      skip_first <= 1'b1;
       out_valid <= 1'b0;
       out_kind  <= ITEM_BITS;
       out_data  <= {TQC_TOK_W{1'b0}};
@@ -192,25 +252,31 @@ module tq_cabac_ae_range (
         range_q  <= RANGE_START;
         low_q    <= {LOW_W{1'b0}};
         bin_count     <= {TQC_BINS_W{1'b0}};
+        bin_count_wrap <= 1'b0;
         step     <= STEP_RENORM;
+        skip_first <= 1'b1;
         out_kind <= ITEM_SLICE;
         out_data <= p1_data;
       end else if (p1_valid && p1_kind == TQC_SE_CUT) begin
         step     <= STEP_RENORM;
+        skip_first <= 1'b1;
         out_kind <= ITEM_CUT;
         out_data <= p1_data;
       end else if (p1_bypass) begin
         low_q                                 <= low_bypass[LOW_W-1:0];
-        bin_count                                  <= bin_count + 1'b1;
+        bin_count                             <= bin_count_next;
+        bin_count_wrap                        <= bin_count_wrap_next;
         out_kind                              <= ITEM_BITS;
         out_data[BITS_CARRY_BIT]              <= low_bypass[LOW_W+1];
-        out_data[BITS_COUNT_LSB+:4]           <= 4'd1;
+        out_data[BITS_COUNT_LSB+:4]           <= {3'd0, !skip_first};
+        skip_first                            <= 1'b0;
         out_data[BITS_VALUE_LSB+:BITS_W]      <= {{(BITS_W - 1) {1'b0}}, low_bypass[LOW_W]};
       end else if (p1_flush && step == STEP_TAIL) begin
         // last two bits of low, then the stop bit
         step                                  <= STEP_PAD;
         out_kind                              <= ITEM_BITS;
-        out_data[BITS_COUNT_LSB+:4]           <= 4'd3;
+        out_data[BITS_COUNT_LSB+:4]           <= skip_first ? 4'd2 : 4'd3;
+        skip_first                            <= 1'b0;
         out_data[BITS_VALUE_LSB+:BITS_W]      <= {4'b0000, low_q[LOW_W-1:LOW_W-2], 1'b1};
       end else if (p1_flush && step == STEP_PAD) begin
         step     <= STEP_END;
@@ -224,11 +290,13 @@ module tq_cabac_ae_range (
         // regular, terminate 0 and the renormalization of the flush
         range_q                               <= next_range;
         low_q                                 <= shifted[LOW_W-1:0];
-        bin_count                                  <= bin_count + 1'b1;
+        bin_count                             <= bin_count_next;
+        bin_count_wrap                        <= bin_count_wrap_next;
         if (p1_flush) step <= STEP_TAIL;
         out_kind                              <= ITEM_BITS;
         out_data[BITS_CARRY_BIT]              <= sum[LOW_W];
-        out_data[BITS_COUNT_LSB+:4]           <= {1'b0, shift};
+        out_data[BITS_COUNT_LSB+:4]           <= {1'b0, shift_kept};
+        if (shift != {SHIFT_W{1'b0}}) skip_first <= 1'b0;
         out_data[BITS_VALUE_LSB+:BITS_W]      <= shifted[LOW_W+:BITS_W];
       end
     end
