@@ -15,6 +15,7 @@ rtl/cabac/tq_cabac_ae_ctx.v
 rtl/cabac/tq_cabac_ae_range.v
 rtl/cabac/tq_cabac_ae_out.v
 rtl/cabac/tq_cabac_ae.v
+rtl/cabac/tq_cabac_nal_spill.v
 rtl/cabac/tq_cabac_nal_ep.v
 rtl/cabac/tq_cabac_nal_out.v
 rtl/cabac/tq_cabac_nal.v

@@ -37,6 +37,31 @@ module tq_cabac_nal (
   `include "tq_cabac_defs.vh"
 
   // ---------------------------------------------------------------------------
+  // Spill buffer
+  // ---------------------------------------------------------------------------
+  // Tokens that arrive while the generator is busy, with the zero words of a
+  // picture end above all, wait here so that the coder runs on.
+  wire                 sp_valid;
+  wire [          1:0] sp_kind;
+  wire [TQC_TOK_W-1:0] sp_data;
+  wire                 sp_busy;
+  reg                  ready_q;
+
+  tq_cabac_nal_spill u_spill (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ae_tok_valid),
+      .in_ready (nal_ae_ready),
+      .in_kind  (ae_tok_kind),
+      .in_data  (ae_tok_data),
+      .out_valid(sp_valid),
+      .out_ready(ready_q),
+      .out_kind (sp_kind),
+      .out_data (sp_data),
+      .busy     (sp_busy)
+  );
+
+  // ---------------------------------------------------------------------------
   // Token FIFO, two entries
   // ---------------------------------------------------------------------------
   localparam integer TOK_ENTRY_W = TQC_TOK_KIND_W + TQC_TOK_W;
@@ -47,10 +72,9 @@ module tq_cabac_nal (
   reg                    fifo_wr_q;
   reg                    fifo_rd_q;
   reg  [            1:0] fifo_count_q;
-  reg                    ready_q;
   wire                   pop;
 
-  wire                   push = ae_tok_valid && ready_q;
+  wire                   push = sp_valid && ready_q;
   wire [            1:0] fifo_count_d = fifo_count_q + {1'b0, push} - {1'b0, pop};
 
   always @(posedge clk or negedge rst_n) begin
@@ -72,17 +96,15 @@ module tq_cabac_nal (
   end
 
   // three times an END token's bins, formed as it enters
-  wire [TQC_BINS_W-1:0] in_bins = ae_tok_data[TQC_END_BINS_LSB+:TQC_BINS_W];
+  wire [TQC_BINS_W-1:0] in_bins = sp_data[TQC_END_BINS_LSB+:TQC_BINS_W];
   wire [   THREE_W-1:0] in_three = {2'd0, in_bins} + {1'b0, in_bins, 1'b0};
 
   always @(posedge clk) begin
     if (push) begin
-      fifo_q[fifo_wr_q]       <= {ae_tok_kind, ae_tok_data};
+      fifo_q[fifo_wr_q]       <= {sp_kind, sp_data};
       fifo_three_q[fifo_wr_q] <= in_three;
     end
   end
-
-  assign nal_ae_ready = ready_q;
 
   wire                  tok_valid = (fifo_count_q != 2'd0);
   wire [           1:0] tok_kind = fifo_q[fifo_rd_q][TOK_ENTRY_W-1-:2];
@@ -629,8 +651,8 @@ module tq_cabac_nal (
       end else if (eop_transfer) begin
         rep_pending_q <= 1'b0;
       end
-      busy_q <= tok_valid || (gen_state_q != G_IDLE) || nal_open_q || g_valid_q || e_valid ||
-          !out_idle || rep_pending_q || eop_in_q || eop_load_q;
+      busy_q <= sp_busy || tok_valid || (gen_state_q != G_IDLE) || nal_open_q || g_valid_q ||
+          e_valid || !out_idle || rep_pending_q || eop_in_q || eop_load_q;
     end
   end
 

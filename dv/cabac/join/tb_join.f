@@ -30,6 +30,7 @@ dv/cabac/sva/tq_cabac_nbr_chk.sv
 dv/cabac/sva/tq_cabac_se_chk.sv
 dv/cabac/sva/tq_cabac_ae_chk.sv
 dv/cabac/sva/tq_cabac_nal_chk.sv
+dv/cabac/sva/tq_cabac_nal_spill_chk.sv
 dv/cabac/join/tq_join_if.sv
 dv/cabac/join/tq_join_pkg.sv
 dv/cabac/join/tb_join.sv

@@ -28,7 +28,7 @@ module tq_cabac_nal_chk (
 
   `include "tq_cabac_defs.vh"
 
-  localparam int ENDS_DEPTH = 16;
+  localparam int ENDS_DEPTH = 512;
   localparam logic [3:0] G_HDR = 4'd2;
 
   default clocking cb @(posedge clk);
