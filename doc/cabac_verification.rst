@@ -371,3 +371,91 @@ Seed    Options                                      Result
 2       ``+SLICES=35 +NAL_READY=40 +NAL_STALL=5``    47618 passed, 0 failed
         ``+PIX_READY=50``
 ======= ============================================ ==========================
+
+8 Formal proofs and coverage
+============================
+
+8.1 Proofs
+----------
+
+Three small environments in ``dv/cabac/formal`` check the units where
+simulation misses ordering and ownership most easily. Each binds a reference
+model into the unit and drives the unit's inputs under the contracts of its
+neighbors. The RAMs are replaced by the free-running model of
+``dv/formal/tq_ram_sp.v``. ``make formal`` runs the bounded task and the cover
+task of each environment. The same properties are concurrent assertions in the
+units' bound checkers, so every coder test in the simulator and in Verilator
+checks them too. So are the neighbor contracts that the proofs assume, except
+the spacing of APB transfers and of the packer's header reads.
+
+The properties are the following:
+
+- Slice queues (``tq_cabac_regs_queue``): every entry is free, queued or taken
+  as a model of pushes, binds, discards and releases says, the queue list
+  holds the queued entries oldest first, ``Q_LEVEL`` equals the entries held,
+  a push lands only in a free entry and is lost only when rejected for the
+  closed tag, a bind takes the oldest queued entry of its stream when it
+  carries the request's tag and first MB, and a release frees only a taken
+  entry. A request seen with a queued entry and no close or abort of its
+  stream in that cycle is answered in the next cycle.
+- Record buffer slots (``tq_cabac_in``): at most four slots are held, a slot
+  is allocated only when free, no beat is written into a held or presented
+  slot, and the head slot is the oldest allocated one with its own stream,
+  tag and position, so no slot is lost or presented twice.
+- Arithmetic coder (``tq_cabac_ae``): SLICE, CUT and each terminating bin of
+  value 1 come out as SLICE, CUT and END, one for one, in order and with
+  their payloads (the picture-end mark for END), and DATA leaves only inside
+  a slice. The context store, its initialization wait and the range and low
+  updates are free values in this proof.
+
+The queue environment drives two of the eight streams with two-bit tags, and
+the slot environment drives records of two streams and tags 0 to 3 in pictures
+of up to two by two MBs.
+
+Table 7 gives the results of ``make formal-cabac`` (part of ``make formal``)
+with three jobs.
+
+Table 7. Proof runs.
+
+========================== ======= ============== ====== ========
+Task                       Kind    Depth (cycles) Result Time (s)
+========================== ======= ============== ====== ========
+tq_cabac_regs_queue:bmc    bounded 40             PASS   248
+tq_cabac_in:bmc            bounded 72             PASS   336
+tq_cabac_ae:bmc            bounded 14             PASS   88
+tq_cabac_regs_queue:cover  cover   50             PASS   591
+tq_cabac_in:cover          cover   75             PASS   129
+tq_cabac_ae:cover          cover   20             PASS   113
+========================== ======= ============== ====== ========
+
+The depths are shallow against the units' traffic. Forty cycles hold about
+three pushes, so the bounded queue proof never reaches a full queue, which
+its cover task first reaches at 48 cycles. Seventy-two cycles hold one record
+and the slots it takes, so the slot ordering is proved only for the first
+allocations. The coder's depth of 14 cycles holds one slice with its END and
+a CUT, because the solver slowed sharply past that depth. The unbounded tasks
+(``prove``, abc pdr) of all three environments did not close within five to
+eight minutes and are not run by ``make formal``.
+
+8.2 Coverage
+------------
+
+``make coverage-cabac`` (part of ``make coverage``) builds the coder's
+testbench a second time in Verilator with line and branch coverage, runs the
+tests of ``dv/cabac/tests/regress_vl.list`` and
+``dv/coverage/cabac_coverage.list``, and counts ``rtl/cabac`` against the
+target of 90%. Waivers go in ``dv/coverage/cabac_exclusions.vlt``, each with
+its reason, and there are none. The test plan names no cover points of the
+coder.
+
+Table 8 gives the figures of the two runs of the Verilator list (``regs``
+seed 1 and ``rand_records`` seed 1).
+
+Table 8. Coverage of the coder.
+
+========= ============== =======
+Measure   Covered        Share
+========= ============== =======
+Lines     2,220 of 2,407 92.2%
+Branches  832 of 892     93.3%
+========= ============== =======

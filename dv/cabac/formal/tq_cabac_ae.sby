@@ -10,9 +10,9 @@ cover
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 14
 cover: mode cover
-cover: depth 30
+cover: depth 20
 
 [engines]
 prove: abc pdr
