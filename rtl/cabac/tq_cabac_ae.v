@@ -46,7 +46,7 @@ module tq_cabac_ae (
   // Input buffer
   // ---------------------------------------------------------------------------
   reg head_valid;
-  reg [TOKEN_W-1:0] skid [0:1];
+  reg [TOKEN_W-1:0] skid[0:1];
   reg [SKID_W-1:0] skid_count;
   reg [SKID_W-1:0] skid_count_next;
   wire accept = se_tok_valid && ae_se_ready;
@@ -57,15 +57,28 @@ module tq_cabac_ae (
         {{(SKID_W - 1) {1'b0}}, a_fire};
   end
 
+  // The port takes nothing from a SLICE until the end of its initialization,
+  // so that a bin is taken no earlier than the cycle before it can be coded.
+  reg  init_hold;
+  reg  init_started;
+  wire init_busy;
+  wire slice_accept = accept && se_tok_kind == TQC_SE_SLICE;
+  wire init_start = a_fire && skid[0][TQC_TOK_W+:TQC_TOK_KIND_W] == TQC_SE_SLICE;
+  wire init_hold_next = slice_accept || (init_hold && !(init_started && !init_busy));
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ae_se_ready <= 1'b0;
-      skid_count  <= {SKID_W{1'b0}};
-      head_valid  <= 1'b0;
+      ae_se_ready  <= 1'b0;
+      skid_count   <= {SKID_W{1'b0}};
+      head_valid   <= 1'b0;
+      init_hold    <= 1'b0;
+      init_started <= 1'b0;
     end else begin
-      ae_se_ready <= skid_count_next < SKID_DEPTH;
-      skid_count  <= skid_count_next;
-      head_valid  <= skid_count_next != {SKID_W{1'b0}};
+      ae_se_ready  <= skid_count_next < SKID_DEPTH && !init_hold_next;
+      skid_count   <= skid_count_next;
+      head_valid   <= skid_count_next != {SKID_W{1'b0}};
+      init_hold    <= init_hold_next;
+      init_started <= init_start || (init_started && init_busy);
     end
   end
 
@@ -89,7 +102,6 @@ module tq_cabac_ae (
 
   wire en;
   wire range_ready;
-  wire init_busy;
   wire init_we;
   wire [GROUP_W-1:0] init_group;
   wire [LANES*STATE_W-1:0] init_states;
@@ -118,15 +130,15 @@ module tq_cabac_ae (
   );
 
   tq_cabac_ae_ctx u_ctx (
-      .clk           (clk),
-      .rd_ctx        (head_data[TQC_BIN_CTX_LSB+:TQC_CTX_W]),
-      .rd_val        (head_data[TQC_BIN_VAL_BIT]),
-      .upd_we        (a_fire && head_regular),
-      .init_we       (init_we),
-      .init_group    (init_group),
-      .init_states   (init_states),
-      .rd_lps        (rd_lps),
-      .rd_lps_ranges (rd_lps_ranges)
+      .clk          (clk),
+      .rd_ctx       (head_data[TQC_BIN_CTX_LSB+:TQC_CTX_W]),
+      .rd_val       (head_data[TQC_BIN_VAL_BIT]),
+      .upd_we       (a_fire && head_regular),
+      .init_we      (init_we),
+      .init_group   (init_group),
+      .init_states  (init_states),
+      .rd_lps       (rd_lps),
+      .rd_lps_ranges(rd_lps_ranges)
   );
 
   // ---------------------------------------------------------------------------
@@ -137,18 +149,18 @@ module tq_cabac_ae (
   wire [TQC_TOK_W-1:0] item_data;
 
   tq_cabac_ae_range u_range (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .en            (en),
-      .ready         (range_ready),
-      .in_valid      (a_valid),
-      .in_kind       (head_kind),
-      .in_data       (head_data),
-      .in_lps        (rd_lps),
-      .in_lps_ranges (rd_lps_ranges),
-      .out_valid     (item_valid),
-      .out_kind      (item_kind),
-      .out_data      (item_data)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .en           (en),
+      .ready        (range_ready),
+      .in_valid     (a_valid),
+      .in_kind      (head_kind),
+      .in_data      (head_data),
+      .in_lps       (rd_lps),
+      .in_lps_ranges(rd_lps_ranges),
+      .out_valid    (item_valid),
+      .out_kind     (item_kind),
+      .out_data     (item_data)
   );
 
   // ---------------------------------------------------------------------------
