@@ -290,21 +290,21 @@ is cleared when a picture of another tag takes its first entry on the stream.
 8 NAL packer
 ============
 
-``tq_cabac_nal`` is a four-stage pipeline. A two-entry token FIFO, whose
-ready comes from a flop, feeds the generator, which forms one group of up to
-four raw bytes a cycle and classes each byte as zero or 0x03 and below. The
-escape stage finds the points where emulation prevention bytes go in from the
-byte classes, registers them with the group and counts the picture's bytes a
-cycle later. The bytes, up to seven a group, are placed on their way into a
-16-byte buffer, which collects the bytes of one NAL unit. Groups are written in
-place at a one-hot write pointer and beats are read at a word pointer, and
-both pointers return to zero after the last beat of a NAL unit. All stages
-move together while the buffer holds nine bytes or fewer and no NAL end waits
-in it, so a group of seven always fits and the decision comes from a flop. A
-full beat leaves only while a fifth byte waits, so the last beat of a NAL unit
-always carries at least one byte and is the only one with a partial
-``m_nal_tkeep``, and its unused bytes are zero. DATA tokens of four bytes pass
-at one a cycle, and stalls come only from inserted bytes.
+``tq_cabac_nal`` is a four-stage pipeline behind a spill buffer. A two-entry
+token FIFO, whose ready comes from a flop, feeds the generator, which forms
+one group of up to four raw bytes a cycle and classes each byte as zero or
+0x03 and below. The escape stage finds the points where emulation prevention
+bytes go in from the byte classes, registers them with the group and counts
+the picture's bytes a cycle later. The bytes, up to seven a group, are placed
+on their way into a 16-byte buffer, which collects the bytes of one NAL unit.
+Groups are written in place at a one-hot write pointer and beats are read at a
+word pointer, and both pointers return to zero after the last beat of a NAL
+unit. All stages move together while the buffer holds nine bytes or fewer and
+no NAL end waits in it, so a group of seven always fits and the decision comes
+from a flop. A full beat leaves only while a fifth byte waits, so the last
+beat of a NAL unit always carries at least one byte and is the only one with a
+partial ``m_nal_tkeep``, and its unused bytes are zero. DATA tokens of four
+bytes pass at one a cycle, and stalls come only from inserted bytes.
 
 A beat goes to the output register, or to a skid register behind it when the
 output stalls, and the buffer loads no beat while the skid register is full.
@@ -353,6 +353,17 @@ bin-count limit is kept in two parts, a high part in units of 2048 and a
 steps down at most once every 20 words and takes a value decremented in two
 halves behind it. The byte count likewise carries from its low 8 bits into a
 high part that is incremented ahead of need.
+
+Tokens of the arithmetic coder enter through ``tq_cabac_nal_spill``, which
+holds two head registers and a 256 x 52 ``tq_ram_sp``. Its ready is a flop
+that is low only while the RAM is full. A token goes straight to the head
+registers while the RAM is empty and no RAM read is returning, and into the
+RAM otherwise, so the order is kept. A RAM write takes the port first, a read
+goes in a cycle without a write, and a read is asked only when its word will
+find a free head register. An empty buffer passes one token a cycle with one
+cycle of latency. The buffer lets the coder run on while the generator sends
+the zero words of a picture, one a cycle, which would otherwise stall the
+first MB of the next picture for about as many cycles as there are words.
 
 9 Record input
 ==============
@@ -573,12 +584,13 @@ constant tables at the slice's SliceQPY, while SLICE moves on to the packer.
 It skips groups 3 and 4 (ctxIdx 24 to 39), which have no flops, and writes
 33 groups in 37 cycles. The table is read through one-hot group and column
 flags, m x SliceQPY + 16 x n is reduced in carry-save adders and registered,
-and the clipped state is registered before the write. A bin can be accepted
-into the input buffer during the initialization, but it is not coded until
-the last group is written. A SLICE that follows within those cycles waits
-likewise. Stage B resets range to 510 and low to zero, and drops the first
-bit of the slice from the count of the item that carries it, as the
-standard's firstBitFlag suppresses.
+and the clipped state is registered before the write. ``ae_se_ready`` is
+low from the cycle after a SLICE is taken until the cycle after the last
+group is written, so the initialization counts in the slice start and not in
+the slice's first MB. A token that follows the SLICE waits likewise. Stage B
+resets range to 510 and low to zero, and drops the first bit of the slice
+from the count of the item that carries it, as the standard's firstBitFlag
+suppresses.
 
 Stage D holds the newest byte that a carry can still reach and a 32-bit
 count of the 0xFF bytes behind it. A carry adds one to the held byte and
