@@ -314,25 +314,30 @@ A slice start is timed from the later of the last bin of the slice before
 and the last beat of the slice's first record to the first bin, against the
 header's 32-bit words plus 64. Bytes per MB count every output byte.
 
-Table 5 gives the figures of ``make cabac-perf`` (seed 1).
+Table 5 gives the figures of ``make cabac-perf`` (seed 1), with the worst MB
+in cycles above its target and the worst slice start in cycles.
 
 Table 5. Cycles per MB.
 
-====== ==== ======= ======== ========= ============ ========= ============
-Type   QP   MBs     Bins/MB  Bytes/MB  Cycles/MB    MBs over  Worst slice
-                                                              start
-====== ==== ======= ======== ========= ============ ========= ============
-I      22   120     1277.9   121.3     1288.7       16        13
-P      22   120     709.0    65.7      744.4        6         13
-I      30   120     715.5    77.6      724.2        14        13
-P      30   120     386.7    41.4      418.8        6         13
-I      38   120     421.5    48.6      430.2        10        13
-P      38   120     233.6    28.1      263.4        6         13
-====== ==== ======= ======== ========= ============ ========= ============
+====== ==== ======= ======== ========= ============ ========= ========== ============
+Type   QP   MBs     Bins/MB  Bytes/MB  Cycles/MB    MBs over  Worst MB   Worst slice
+                                                              over       start
+====== ==== ======= ======== ========= ============ ========= ========== ============
+I      22   120     1277.9   121.3     1282.0       0         -11        48
+P      22   120     709.0    65.7      738.0        2         40         48
+I      30   120     715.5    77.6      719.6        0         -11        48
+P      30   120     386.7    41.4      414.1        2         40         48
+I      38   120     421.5    48.6      425.6        0         -11        48
+P      38   120     233.6    28.1      258.7        2         40         48
+====== ==== ======= ======== ========= ============ ========= ========== ============
 
-Every slice start meets its target. The per-MB target is missed: the first
-MB of a slice takes its bins plus about 35 cycles, and a few MBs are up to
-226 cycles over their target. The test is listed in ``dv/tests/known_fail.list``.
+Every slice start meets its target, the worst by 17 cycles, and every I
+picture meets the per-MB target. In each P group two MBs miss it by up to 40
+cycles. Each is an MB with many bins that follows skipped MBs. The skipped
+MBs are coded within a few cycles of their records, so the coder then waits
+about 51 cycles for the next record, which it takes only after its beat 55.
+That MB therefore takes its bins plus 56 cycles. The test is listed in
+``dv/tests/known_fail.list``.
 
 7 Engine and coder joined
 =========================
