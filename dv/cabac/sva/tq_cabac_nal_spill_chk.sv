@@ -46,8 +46,10 @@ module tq_cabac_nal_spill_chk (
   assert property (ram_count_q <= RAM_FULL);
   a_ready_room :
   assert property (in_ready |-> ram_count_q != RAM_FULL);
+  // The sampled reset keeps the cycle in which reset is released out, as the
+  // flops still see it at that edge.
   a_ready_back :
-  assert property (ram_count_q != RAM_FULL |=> in_ready || ram_count_q == RAM_FULL);
+  assert property (rst_n && ram_count_q != RAM_FULL |=> in_ready || ram_count_q == RAM_FULL);
   a_spill_room :
   assert property (spill |-> ram_count_q != RAM_FULL);
   a_direct_empty :
