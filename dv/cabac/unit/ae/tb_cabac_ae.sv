@@ -258,6 +258,16 @@ module tb_cabac_ae;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // The driver can wait on ae_se_ready without end, so the watchdog ends the
+  // run from here rather than from the sequence.
+  always @(posedge clk) begin
+    if (cycle == WATCHDOG + 1000) begin
+      check(0, $sformatf("watchdog: no end after %0d cycles", cycle));
+      $display("%0d passed, %0d failed", passed, failed);
+      $finish;
+    end
+  end
+
   task automatic drive();
     token_t t;
     while (in_q.size() != 0 && !abort_drive) begin
