@@ -409,6 +409,18 @@ module tb_cabac_in;
     return -1;
   endfunction
 
+  // Top entry reads: a coded slot must have been named, with its own column,
+  // since it was last released
+  bit         top_read_seen[4];
+  logic [7:0] top_read_column[4];
+
+  always @(posedge clk) begin
+    if (rst_n && in_top_rd_valid) begin
+      top_read_seen[in_top_rd_slot]   = 1'b1;
+      top_read_column[in_top_rd_slot] = in_top_rd_column;
+    end
+  end
+
   task automatic check_slot();
     int i = find_sent(in_mb_stream, in_mb_tag, in_mb_x, in_mb_y);
     logic [431:0] sig;
@@ -433,6 +445,8 @@ module tb_cabac_in;
     check(in_mb_sig == sig, $sformatf("significance of (%0d,%0d)", in_mb_x, in_mb_y));
     check(in_mb_lastpos == lastpos, "last positions");
     check(in_mb_cbf == cbf, $sformatf("coded_block_flag %h, expected %h", in_mb_cbf, cbf));
+    check(top_read_seen[in_mb_slot] && top_read_column[in_mb_slot] == in_mb_x,
+          $sformatf("top entry read of slot %0d for (%0d,%0d)", in_mb_slot, in_mb_x, in_mb_y));
     foreach (taken[k])
       if (taken[k].id == in_mb_entry) ti = k;  // the latest entry with that number
     check(ti >= 0, "slice entry was never taken");
@@ -496,7 +510,10 @@ module tb_cabac_in;
         rd_expect_next <= (i >= 0) ? sent[i].beats[beat] : 'x;
       end else if (reads_left == 0 && !rd_pend && !se_rd_valid) begin
         hold--;
-        if (hold == 0) se_mb_done <= 1'b1;
+        if (hold == 0) begin
+          se_mb_done <= 1'b1;
+          top_read_seen[in_mb_slot] = 1'b0;
+        end
       end
     end
   end
