@@ -6,6 +6,7 @@ include tools/tools.mk
 
 BUILD     ?= build
 RTL_F     := rtl/tq_top.f
+CABAC_F   := rtl/tq_cabac.f
 TB_F      := dv/tb/tb.f
 VERILATOR ?= verilator
 SLANG     ?= slang
@@ -21,6 +22,8 @@ all: lint test elab
 lint:
 	$(VERILATOR) --lint-only -Wall rtl/lint/tq_lint.vlt -f $(RTL_F) --top-module tq_top
 	$(SLANG) -f $(RTL_F) --top tq_top -Wextra -Werror --quiet
+	$(VERILATOR) --lint-only -Wall rtl/lint/tq_cabac_lint.vlt -f $(CABAC_F) --top-module tq_cabac
+	$(SLANG) -f $(CABAC_F) --top tq_cabac -Wextra -Werror --quiet
 
 # -----------------------------------------------------------------------------
 # Simulation
@@ -29,7 +32,28 @@ clips:
 	bash dv/scripts/make_clips.sh $(BUILD)/clips
 
 test: clips
-	bash dv/scripts/run_tests.sh $(BUILD)/test $(BUILD)/clips $(JOBS)
+	bash dv/scripts/run_tests.sh $(BUILD)/test $(BUILD)/clips $(JOBS); status=$$?; \
+	$(CABAC_TEST_ENV) bash dv/scripts/run_tests.sh $(BUILD)/cabac_test $(BUILD)/clips $(CABAC_JOBS) \
+	  || status=1; exit $$status
+
+# the coder's unit benches, top-level tests and Verilator build
+CABAC_JOBS     ?= 3
+CABAC_TEST_ENV  = UNITS_LIST=dv/cabac/unit/units.list REGRESS_LIST=dv/cabac/tests/regress.list \
+                  TB_F=dv/cabac/tb/tb_cabac.f TB_TOP=tb_cabac JOIN_LIST=none \
+                  VL_LIST=dv/cabac/tests/regress_vl.list NAME_PREFIX=cabac_ \
+                  SIM_RANDINIT='$(CABAC_SIM_RANDINIT)'
+
+.PHONY: cabac-test cabac-test-one cabac-perf
+cabac-test: clips
+	$(CABAC_TEST_ENV) bash dv/scripts/run_tests.sh $(BUILD)/cabac_test $(BUILD)/clips $(CABAC_JOBS)
+
+# every seed of one coder test, e.g. make cabac-test-one TEST=abort_wait
+cabac-test-one: clips
+	$(CABAC_TEST_ENV) bash dv/scripts/run_tests.sh $(BUILD)/cabac_one $(BUILD)/clips $(CABAC_JOBS) $(TEST)
+
+cabac-perf: clips
+	$(CABAC_TEST_ENV) bash dv/scripts/run_tests.sh $(BUILD)/cabac_perf $(BUILD)/clips 1 perf; \
+	status=$$?; grep -h '^perf ' $(BUILD)/cabac_perf/cabac_perf_s*.log; exit $$status
 
 # every seed of one top-level test, e.g. make test-one TEST=clip_i
 test-one: clips
@@ -61,6 +85,7 @@ ratio-model: clips
 # -----------------------------------------------------------------------------
 elab:
 	$(ELAB_CMD)
+	$(CABAC_ELAB_CMD)
 
 clean:
 	rm -rf $(BUILD)
