@@ -275,7 +275,8 @@ of the list (queued to taken), a discard removes matching entries from the
 head (queued to free), and a release of the packer frees a taken entry.
 ``Q_LEVEL`` counts the entries that are not free. A push is placed behind the
 entries held before the pops of its cycle shift the list, so that its place
-does not wait for the pop count.
+does not wait for the pop count. The entries that an APB abort matches are
+found in the cycle before the abort is taken, a push of that cycle included.
 
 A bind request is evaluated in one cycle from the head entry of its stream and
 answered from flops in the next, and a request is not evaluated in the cycle

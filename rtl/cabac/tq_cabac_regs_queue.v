@@ -220,13 +220,13 @@ module tq_cabac_regs_queue (
   reg [            1:0] slot_k;
   reg [    ENTRIES-1:0] close_hit;
   reg [    ENTRIES-1:0] abort_hit;
+  reg [    ENTRIES-1:0] abort_match_q;
 
-  // tags compared at every entry first, then picked in queue order
   always @(*) begin
     for (e = 0; e < ENTRIES; e = e + 1) begin
       close_hit[e] = in_close_valid && (in_close_stream == e[4:2]) &&
           (ent_tag_q[e] == in_close_tag);
-      abort_hit[e] = abort_valid_q && (abort_stream_q == e[4:2]) && (ent_tag_q[e] == abort_tag_q);
+      abort_hit[e] = abort_match_q[e];
     end
   end
 
@@ -476,6 +476,29 @@ module tq_cabac_regs_queue (
           closed_valid_q[s] <= 1'b0;
         end
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entries matched by an abort
+  // ---------------------------------------------------------------------------
+  // The entries of the abort's stream and tag are found in the cycle before it
+  // is taken, a push of that cycle included, so that its discard starts from
+  // flops. The flags are clear in every other cycle.
+  reg [ENTRIES-1:0] abort_match_d;
+
+  always @(*) begin
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      abort_match_d[e] = (abort_stream == e[4:2]) &&
+          (((push_append && push_entry == e[4:0]) ? push_tag : ent_tag_q[e]) == abort_tag);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_match_q <= {ENTRIES{1'b0}};
+    end else begin
+      abort_match_q <= abort_soon ? abort_match_d : {ENTRIES{1'b0}};
     end
   end
 
