@@ -575,7 +575,9 @@ the same context in the next cycle reads the updated state, and back-to-back
 bins on one context need no forwarding. Stage B forms, for all four quarters
 at once, the MPS range, the renormalized LPS range and shift, and low plus
 ``codIRange - rLPS`` shifted by that quarter's amount, and ``codIRange[7:6]``
-selects among them last. low is 10 bits wide. It adds ``codIRange - rLPS``
+selects among them last. Because ``codIRange`` is 256 or more, the MPS
+renormalization is a compare of the low bytes, and the bin's kind is decoded
+as it enters stage B. low is 10 bits wide. It adds ``codIRange - rLPS``
 in one carry-save step, and the carry out of its top bit and the bits
 shifted out go to stage C with the bin. The bin count steps in two 16-bit
 halves, the upper one on a carry flagged a bin ahead.

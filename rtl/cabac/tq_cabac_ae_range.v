@@ -65,12 +65,12 @@ module tq_cabac_ae_range (
 
   // stage B register
   reg p1_valid;
-  reg [TQC_TOK_KIND_W-1:0] p1_kind;
+  reg p1_slice;
   reg p1_val;
-  reg [1:0] p1_mode;
+  reg p1_cut;
   reg p1_pend;
   reg [TQC_TOK_W-1:0] p1_data;
-  reg p1_lps;
+  reg p1_bin;
   reg [QUARTERS*LPS_W-1:0] p1_lps_ranges;
   reg [QUARTERS*RANGE_W-1:0] p1_norm_ranges;
   reg [QUARTERS*SHIFT_W-1:0] p1_norm_shifts;
@@ -89,11 +89,11 @@ module tq_cabac_ae_range (
   // carries it, as the standard's firstBitFlag does.
   reg skip_first;
 
-  wire p1_bin = p1_valid && p1_kind == TQC_SE_BIN;
-  wire p1_regular = p1_bin && p1_mode == TQC_MODE_REGULAR;
-  wire p1_bypass = p1_bin && p1_mode == TQC_MODE_BYPASS;
-  wire p1_terminate = p1_bin && p1_mode == TQC_MODE_TERMINATE;
-  wire p1_flush = p1_terminate && p1_val;
+  reg p1_regular;
+  reg p1_bypass;
+  reg p1_terminate;
+  reg p1_flush;
+  reg p1_regular_lps;
 
   // The terminating bin holds stage B for its four flush steps.
   assign ready = !p1_flush || step == STEP_END;
@@ -101,9 +101,7 @@ module tq_cabac_ae_range (
   // ---------------------------------------------------------------------------
   // Range loop
   // ---------------------------------------------------------------------------
-  // The LPS ranges are renormalized here, beside the range loop, rather than
-  // after the context read. An LPS range is at least 6, so at most six
-  // doublings bring it to 256.
+  // LPS ranges renormalized beside the range loop, six doublings at most
   always @(*) begin
     p1_norm_ranges = {QUARTERS * RANGE_W{1'b0}};
     p1_norm_shifts = {QUARTERS * SHIFT_W{1'b0}};
@@ -120,11 +118,12 @@ module tq_cabac_ae_range (
   end
 
   // Every quarter's MPS range, LPS low and its shift are formed at once from
-  // the four LPS ranges, and the range's quarter picks among them last.
+  // the four LPS ranges, and the range's quarter picks among them last. As
+  // codIRange is 256 or more, bit 8 of a difference compares the low bytes.
   wire [1:0] quarter = range_q[7:6];
   wire [RANGE_W-1:0] lps_norm = p1_norm_ranges[quarter*RANGE_W+:RANGE_W];
   wire [SHIFT_W-1:0] lps_shift = p1_norm_shifts[quarter*SHIFT_W+:SHIFT_W];
-  wire [RANGE_W-1:0] term_range = range_q - RANGE_TERM;
+  wire [RANGE_W-1:0] term_range = {|range_q[7:1], range_q[7:0] - RANGE_TERM[7:0]};
 
   // low + range - rLPS as one carry-save step; the +1 of the two's
   // complement sits in the free carry LSB
@@ -142,7 +141,8 @@ module tq_cabac_ae_range (
   always @(*) begin
     for (qi = 0; qi < QUARTERS; qi = qi + 1) begin
       lps_quarter = p1_lps_ranges[qi*LPS_W+:LPS_W];
-      mps_quarter[qi] = range_q - {1'b0, lps_quarter};
+      mps_quarter[qi] = {(lps_quarter[7:6] < qi[1:0]) || ((lps_quarter[7:6] == qi[1:0]) &&
+          (range_q[5:0] >= lps_quarter[5:0])), range_q[7:0] - lps_quarter};
       csa_a = {1'b0, low_q};
       csa_b = {2'b00, range_q};
       csa_c = {3'b111, ~lps_quarter};
@@ -171,7 +171,7 @@ module tq_cabac_ae_range (
     next_range = range_q;
     sum        = {1'b0, low_q};
     shift      = {SHIFT_W{1'b0}};
-    if (p1_regular && p1_lps) begin
+    if (p1_regular_lps) begin
       next_range = lps_norm;
       sum        = low_lps;
       shift      = lps_shift;
@@ -185,7 +185,7 @@ module tq_cabac_ae_range (
       next_range = term_range[RANGE_W-1] ? term_range : {term_range[RANGE_W-2:0], 1'b0};
       shift      = {{(SHIFT_W - 1) {1'b0}}, !term_range[RANGE_W-1]};
     end
-    if (p1_regular && p1_lps) begin
+    if (p1_regular_lps) begin
       shifted = lps_shifted;
     end else begin
       shifted = {{BITS_W{1'b0}}, sum[LOW_W-1:0]} << shift;
@@ -199,18 +199,18 @@ module tq_cabac_ae_range (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p1_valid <= 1'b0;
-      p1_kind  <= TQC_SE_BIN;
+      p1_slice <= 1'b0;
       p1_val   <= 1'b0;
-      p1_mode  <= TQC_MODE_REGULAR;
+      p1_cut   <= 1'b0;
       p1_pend  <= 1'b0;
-      p1_lps   <= 1'b0;
+      p1_bin   <= 1'b0;
     end else if (en && ready) begin
       p1_valid <= in_valid;
-      p1_kind  <= in_kind;
+      p1_slice <= in_valid && in_kind == TQC_SE_SLICE;
       p1_val   <= in_data[TQC_BIN_VAL_BIT];
-      p1_mode  <= in_data[TQC_BIN_MODE_LSB+:2];
+      p1_cut   <= in_valid && in_kind == TQC_SE_CUT;
       p1_pend  <= in_data[TQC_BIN_PEND_BIT];
-      p1_lps   <= in_lps;
+      p1_bin   <= in_valid && in_kind == TQC_SE_BIN;
     end
   end
 
@@ -248,7 +248,7 @@ module tq_cabac_ae_range (
     end else if (en) begin
       out_valid <= p1_valid;
       out_data  <= {TQC_TOK_W{1'b0}};
-      if (p1_valid && p1_kind == TQC_SE_SLICE) begin
+      if (p1_slice) begin
         range_q  <= RANGE_START;
         low_q    <= {LOW_W{1'b0}};
         bin_count     <= {TQC_BINS_W{1'b0}};
@@ -257,7 +257,7 @@ module tq_cabac_ae_range (
         skip_first <= 1'b1;
         out_kind <= ITEM_SLICE;
         out_data <= p1_data;
-      end else if (p1_valid && p1_kind == TQC_SE_CUT) begin
+      end else if (p1_cut) begin
         step     <= STEP_RENORM;
         skip_first <= 1'b1;
         out_kind <= ITEM_CUT;
@@ -299,6 +299,30 @@ module tq_cabac_ae_range (
         if (shift != {SHIFT_W{1'b0}}) skip_first <= 1'b0;
         out_data[BITS_VALUE_LSB+:BITS_W]      <= shifted[LOW_W+:BITS_W];
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bin kinds of stage B
+  // ---------------------------------------------------------------------------
+  // The kinds are decoded as the bin enters stage B, so that the selects of
+  // the range loop come straight from flops.
+  wire in_bin = in_valid && in_kind == TQC_SE_BIN;
+  wire [1:0] in_mode = in_data[TQC_BIN_MODE_LSB+:2];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_regular     <= 1'b0;
+      p1_bypass      <= 1'b0;
+      p1_terminate   <= 1'b0;
+      p1_flush       <= 1'b0;
+      p1_regular_lps <= 1'b0;
+    end else if (en && ready) begin
+      p1_regular     <= in_bin && in_mode == TQC_MODE_REGULAR;
+      p1_bypass      <= in_bin && in_mode == TQC_MODE_BYPASS;
+      p1_terminate   <= in_bin && in_mode == TQC_MODE_TERMINATE;
+      p1_flush       <= in_bin && in_mode == TQC_MODE_TERMINATE && in_data[TQC_BIN_VAL_BIT];
+      p1_regular_lps <= in_bin && in_mode == TQC_MODE_REGULAR && in_lps;
     end
   end
 
