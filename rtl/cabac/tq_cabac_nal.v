@@ -69,29 +69,21 @@ module tq_cabac_nal (
 
   reg  [TOK_ENTRY_W-1:0] fifo_q                                                   [0:1];
   reg  [    THREE_W-1:0] fifo_three_q                                             [0:1];
-  reg                    fifo_wr_q;
-  reg                    fifo_rd_q;
   reg  [            1:0] fifo_count_q;
   wire                   pop;
 
+  // Entry 0 is the head, so the token fields come from flops with no select.
   wire                   push = sp_valid && ready_q;
   wire [            1:0] fifo_count_d = fifo_count_q + {1'b0, push} - {1'b0, pop};
+  wire                   push_head = push && ((fifo_count_q == 2'd0) || pop);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fifo_wr_q    <= 1'b0;
-      fifo_rd_q    <= 1'b0;
       fifo_count_q <= 2'd0;
       ready_q      <= 1'b0;
     end else begin
       fifo_count_q <= fifo_count_d;
       ready_q      <= (fifo_count_d != 2'd2);
-      if (push) begin
-        fifo_wr_q <= !fifo_wr_q;
-      end
-      if (pop) begin
-        fifo_rd_q <= !fifo_rd_q;
-      end
     end
   end
 
@@ -99,16 +91,24 @@ module tq_cabac_nal (
   wire [TQC_BINS_W-1:0] in_bins = sp_data[TQC_END_BINS_LSB+:TQC_BINS_W];
   wire [   THREE_W-1:0] in_three = {2'd0, in_bins} + {1'b0, in_bins, 1'b0};
 
+  // a full FIFO takes no push, because its ready is low
   always @(posedge clk) begin
-    if (push) begin
-      fifo_q[fifo_wr_q]       <= {sp_kind, sp_data};
-      fifo_three_q[fifo_wr_q] <= in_three;
+    if (push_head) begin
+      fifo_q[0]       <= {sp_kind, sp_data};
+      fifo_three_q[0] <= in_three;
+    end else if (pop) begin
+      fifo_q[0]       <= fifo_q[1];
+      fifo_three_q[0] <= fifo_three_q[1];
+    end
+    if (push && !push_head) begin
+      fifo_q[1]       <= {sp_kind, sp_data};
+      fifo_three_q[1] <= in_three;
     end
   end
 
   wire                  tok_valid = (fifo_count_q != 2'd0);
-  wire [           1:0] tok_kind = fifo_q[fifo_rd_q][TOK_ENTRY_W-1-:2];
-  wire [ TQC_TOK_W-1:0] tok = fifo_q[fifo_rd_q][TQC_TOK_W-1:0];
+  wire [           1:0] tok_kind = fifo_q[0][TOK_ENTRY_W-1-:2];
+  wire [ TQC_TOK_W-1:0] tok = fifo_q[0][TQC_TOK_W-1:0];
 
   // token fields
   wire [           2:0] data_count = tok[TQC_DATA_COUNT_LSB+:3];
@@ -127,7 +127,7 @@ module tq_cabac_nal (
   wire [           4:0] cut_entry = tok[TQC_CUT_ENTRY_LSB+:5];
   wire                  end_pic = tok[TQC_END_PEND_BIT];
   wire [TQC_BINS_W-1:0] end_bins = tok[TQC_END_BINS_LSB+:TQC_BINS_W];
-  wire [   THREE_W-1:0] end_three = fifo_three_q[fifo_rd_q];
+  wire [   THREE_W-1:0] end_three = fifo_three_q[0];
 
   // ---------------------------------------------------------------------------
   // Group generator
@@ -174,8 +174,8 @@ module tq_cabac_nal (
   reg  [          24:0] mbs288_q;
   reg  [          25:0] mbs_bias_q;
   reg  [   THREE_W-1:0] three_bins_q;
-  reg  [  REMAIN_W-1:0] over_base_q;
-  reg  [  REMAIN_W-1:0] diff_base_q;
+  reg  [          35:0] over_base_q;
+  reg  [          35:0] diff_base_q;
   reg                   remain_pos_q;
   reg  [  REM_HI_W-1:0] rem_hi_q;
   reg  [          11:0] rem_lo_q;
@@ -364,8 +364,8 @@ module tq_cabac_nal (
               end
 
               default: begin
-                bins_q       <= bins_q + end_bins;
-                three_bins_q <= three_bins_q + end_three;
+                bins_q       <= add_bins(bins_q, end_bins);
+                three_bins_q <= add_three(three_bins_q, end_three);
                 if (end_pic) begin
                   gen_state_q <= G_ZWAIT;
                 end else begin
@@ -504,10 +504,10 @@ module tq_cabac_nal (
   always @(posedge clk) begin
     mbs288_q     <= {1'b0, mbs_q, 8'd0} + {4'd0, mbs_q, 5'd0};
     mbs_bias_q   <= {1'b0, mbs288_q} + {14'd0, REM_BIAS};
-    over_base_q  <= {6'd0, three_bins_q} - {15'd0, mbs288_q};
-    diff_base_q  <= {6'd0, three_bins_q} - {14'd0, mbs_bias_q};
-    limit_over_q <= $signed(over_base_q) > $signed(bytes32);
-    limit_diff_q <= diff_base_q - bytes32;
+    over_base_q  <= {2'd0, three_bins_q} - {11'd0, mbs288_q};
+    diff_base_q  <= {2'd0, three_bins_q} - {10'd0, mbs_bias_q};
+    limit_over_q <= $signed({{4{over_base_q[35]}}, over_base_q}) > $signed(bytes32);
+    limit_diff_q <= {{4{diff_base_q[35]}}, diff_base_q} - bytes32;
   end
 
   always @(posedge clk) begin
@@ -664,5 +664,38 @@ module tq_cabac_nal (
   assign nal_pic_bytes      = pic_bytes_q;
   assign nal_pic_zero_words = pic_zero_words_q;
   assign nal_busy           = busy_q;
+
+  // ---------------------------------------------------------------------------
+  // Picture count adds
+  // ---------------------------------------------------------------------------
+  // Carry-select adds: each half is added alone, and the carry out of the
+  // lower half picks one of two upper results.
+  function [TQC_BINS_W-1:0] add_bins;
+    input [TQC_BINS_W-1:0] a;
+    input [TQC_BINS_W-1:0] b;
+    reg [16:0] low;
+    reg [15:0] high0;
+    reg [15:0] high1;
+    begin
+      low      = {1'b0, a[15:0]} + {1'b0, b[15:0]};
+      high0    = a[31:16] + b[31:16];
+      high1    = a[31:16] + b[31:16] + 16'd1;
+      add_bins = {low[16] ? high1 : high0, low[15:0]};
+    end
+  endfunction
+
+  function [THREE_W-1:0] add_three;
+    input [THREE_W-1:0] a;
+    input [THREE_W-1:0] b;
+    reg [17:0] low;
+    reg [16:0] high0;
+    reg [16:0] high1;
+    begin
+      low       = {1'b0, a[16:0]} + {1'b0, b[16:0]};
+      high0     = a[33:17] + b[33:17];
+      high1     = a[33:17] + b[33:17] + 17'd1;
+      add_three = {low[17] ? high1 : high0, low[16:0]};
+    end
+  endfunction
 
 endmodule
