@@ -210,7 +210,7 @@ module tq_cabac_se_res (
   reg [7:0] ret_lanes_q;
   reg ret_final_q;
 
-  wire [NBLK-1:0] rd_onehot = rd_mask_q & (~rd_mask_q + 1'b1);
+  wire [NBLK-1:0] rd_onehot = lowest_set(rd_mask_q);
   reg rd_sel_hi;
   reg rd_sel_lo;
   reg [7:0] rd_sel_hi_lanes;
@@ -463,7 +463,7 @@ module tq_cabac_se_res (
   reg [3:0] nxt_lastpos_q;
 
   wire [NBLK-1:0] ld_src = res_prime ? present : rem_q;
-  wire [NBLK-1:0] ld_onehot = ld_src & (~ld_src + 1'b1);
+  wire [NBLK-1:0] ld_onehot = lowest_set(ld_src);
   reg [2:0] ld_cat;
   reg ld_cbf;
   reg [1:0] ld_inc;
@@ -722,5 +722,23 @@ module tq_cabac_se_res (
       endcase
     end
   end
+
+  // lowest set bit, from an OR of the bits below each one rather than an add
+  function [NBLK-1:0] lowest_set;
+    input [NBLK-1:0] mask;
+    integer i;
+    integer j;
+    reg below;
+    begin
+      lowest_set = {NBLK{1'b0}};
+      for (i = 0; i < NBLK; i = i + 1) begin
+        below = 1'b0;
+        for (j = 0; j < i; j = j + 1) begin
+          below = below | mask[j];
+        end
+        lowest_set[i] = mask[i] && !below;
+      end
+    end
+  endfunction
 
 endmodule
