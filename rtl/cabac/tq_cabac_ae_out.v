@@ -22,6 +22,7 @@ module tq_cabac_ae_out (
   localparam integer CAT_W = ACC_W + BITS_W;
   localparam integer FILL_W = 4;
   localparam integer BYTE_W = 8;
+  localparam integer REST_W = 3;  // a byte is packed only when rest is 0 to 6
   localparam integer DATA_BYTES = 4;
   localparam integer COUNT_W = 3;
   localparam integer RUN_W = TQC_BINS_W;  // 0xFF bytes of one slice
@@ -96,6 +97,7 @@ module tq_cabac_ae_out (
   reg carry_out;
   reg [ACC_W-1:0] acc_carried;
   reg [CAT_W-1:0] cat;
+  reg [CAT_W:0] cat_pad;
   reg [FILL_W:0] total;
   reg [FILL_W:0] rest;
   reg [BYTE_W-1:0] packed_byte;
@@ -109,7 +111,8 @@ module tq_cabac_ae_out (
         ({{ACC_W{1'b0}}, in_bits} & ~({CAT_W{1'b1}} << count));
     total       = {1'b0, fill} + {1'b0, count};
     rest        = total - TOTAL_BYTE;
-    packed_byte = cat[rest[FILL_W-1:0]+:BYTE_W];
+    cat_pad     = {1'b0, cat};
+    packed_byte = cat_pad[{1'b0, rest[REST_W-1:0]}+:BYTE_W];
   end
 
   always @(posedge clk or negedge rst_n) begin
