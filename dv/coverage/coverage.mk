@@ -8,11 +8,11 @@ COV_JOBS       ?= 2
 COV_TARGET     ?= 90
 COV_LISTS      := dv/tests/regress_vl.list dv/coverage/coverage.list
 COV_EXCLUSIONS := dv/coverage/exclusions.vlt
-# The instrumented testbench is over 40 MB of C++, which the default -Os takes
-# far longer to compile, so the fast code is built at -O1 and the code that runs
-# once at -O0.
-COV_FLAGS      := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                  --coverage-line --coverage-user -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+
+# make test builds and runs the same instrumented testbench in this folder, so
+# that make coverage reuses the build and the runs of dv/tests/regress_vl.list
+# as long as no source has changed (dv/scripts/vl_build.sh, vl_runs.sh).
+export VL_DIR := $(abspath $(COV_OUT))
 
 .PHONY: coverage
 
@@ -23,22 +23,11 @@ COV_FLAGS      := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 # zero, as in the test target. Only passing runs add to the figures, and a
 # failing test of the known-issue list is reported without failing the check.
 coverage:
-	@rm -rf $(COV_OUT)/runs $(COV_OUT)/coverage.info && mkdir -p $(COV_OUT)/runs
+	@rm -f $(COV_OUT)/coverage.info $(COV_OUT)/results.txt && mkdir -p $(COV_OUT)/runs
 	bash dv/scripts/make_clips.sh $(COV_OUT)/clips >/dev/null
-	verilator $(COV_FLAGS) -j $(COV_JOBS) $(COV_EXCLUSIONS) -f dv/coverage/cov.f --top-module tb \
-	  -Mdir $(COV_OUT)/obj -o tb >$(COV_OUT)/build.log 2>&1 || \
-	  { tail -n 20 $(COV_OUT)/build.log; echo "FAIL: coverage build"; exit 1; }
-	@grep -hv '^\s*#' $(COV_LISTS) | awk 'NF' | xargs -P $(COV_JOBS) -I{} sh -c '\
-	  set -- $$1; test=$$1; seed=$$2; shift 2; name=$${test}_s$$seed; \
-	  case "$$*" in *+RANDINIT*) set -- "$$@" +verilator+rand+reset+2;; esac; \
-	  timeout 1200 $(COV_OUT)/obj/tb +verilator+seed+$$seed \
-	    +verilator+coverage+file+$(COV_OUT)/runs/$$name.dat \
-	    +TEST=$$test +CLIPDIR=$(abspath $(COV_OUT)/clips) "$$@" >$(COV_OUT)/runs/$$name.log 2>&1; \
-	  rc=$$?; \
-	  if [ $$rc -eq 0 ] && grep -qE "^([A-Za-z_]+: )?[1-9][0-9]* passed, 0 failed" \
-	      $(COV_OUT)/runs/$$name.log; then echo "PASS $$name"; \
-	  else echo "FAIL $$name exit $$rc log $(COV_OUT)/runs/$$name.log"; fi' _ {} \
-	  | tee $(COV_OUT)/results.txt
+	bash dv/scripts/vl_build.sh $(COV_OUT)/obj $(COV_JOBS) || { echo "FAIL: coverage build"; exit 1; }
+	bash dv/scripts/vl_runs.sh $(COV_OUT)/obj $(COV_OUT)/runs $(COV_OUT)/clips $(COV_JOBS) \
+	  $(COV_LISTS) | tee $(COV_OUT)/results.txt
 	verilator_coverage --write-info $(COV_OUT)/coverage.info \
 	  $$(awk '$$1 == "PASS" {print "$(COV_OUT)/runs/" $$2 ".dat"}' $(COV_OUT)/results.txt)
 	@python3 dv/scripts/coverage.py $(COV_OUT) $(COV_EXCLUSIONS) $(COV_TARGET) \

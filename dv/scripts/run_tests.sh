@@ -67,26 +67,17 @@ export OUT=$out
 
 xargs -a "$jobs_file" -d '\n' -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} | tee "$out/results.txt"
 
-# Verilator builds and runs the same testbench
+# Verilator builds and runs the same testbench, with the coverage build that
+# make coverage shares (VL_DIR, set by dv/coverage/coverage.mk)
 if [ -z "$filter" ] && [ -f dv/tests/regress_vl.list ]; then
-  vdir=$out/vl
-  mkdir -p "$vdir"
-  if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" \
-      -f dv/tb/tb.f --top-module tb -Mdir "$vdir" -o tb >"$vdir/build.log" 2>&1; then
-    grep -v '^\s*#' dv/tests/regress_vl.list | awk 'NF' | while read -r name seed rest; do
-      log=$vdir/${name}_s$seed.log
-      # shellcheck disable=SC2086
-      timeout 1200 "$vdir/tb" +verilator+seed+"$seed" +TEST="$name" +CLIPDIR="$clips" $rest \
-        >"$log" 2>&1
-      rc=$?
-      if [ $rc -eq 0 ] && grep -qE '^([A-Za-z_]+: )?[1-9][0-9]* passed, 0 failed' "$log"; then
-        echo "PASS vl_${name}_s$seed"
-      else
-        echo "FAIL vl_${name}_s$seed (exit $rc) log: $log"
-      fi
-    done | tee -a "$out/results.txt"
+  vdir=${VL_DIR:-$out/vl}
+  if bash dv/scripts/vl_build.sh "$vdir/obj" "$jobs" >"$out/vl_build.txt" 2>&1; then
+    cat "$out/vl_build.txt"
+    bash dv/scripts/vl_runs.sh "$vdir/obj" "$vdir/runs" "$clips" "$jobs" dv/tests/regress_vl.list |
+      sed -E 's/^(PASS|FAIL) /\1 vl_/' | tee -a "$out/results.txt"
   else
-    echo "FAIL vl_build log: $vdir/build.log" | tee -a "$out/results.txt"
+    cat "$out/vl_build.txt"
+    echo "FAIL vl_build log: $vdir/obj/build.log" | tee -a "$out/results.txt"
   fi
 fi
 
