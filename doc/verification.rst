@@ -164,6 +164,12 @@ abort_tail          the rest of an aborted picture with no MB behind it,
 table_traffic       table RAM writes, reads and rejected writes back to back
                     while stage 1 fetches working sets, fetches cut short by
                     an abort, wait states of every transfer (Section 4.3)
+stray_closed        a misplaced MB of a closed picture with no group ever
+                    sent for it, then the next picture (Section 4.4)
+cand_missing_rule   CAND_MISSING set only by an MB decided without a group,
+                    never by a dropped MB (Section 4.4)
+abort_bank_race     shadow writes racing the release of a bank held by
+                    aborted MBs, one with its packets started (Section 4.4)
 =================== ==========================================================
 
 4.1 Random probe
@@ -294,8 +300,9 @@ they broke (Sections 5 and 10):
 The probe also found two faults of the testbench, which are fixed. The
 scoreboard did not abort the open picture of a stray descriptor. It also
 held a bank in use until the markers of an aborted picture had passed, while
-the engine frees it when it drops the MBs, so a write to that bank is now
-left unchecked while only aborted MBs hold it.
+the engine frees it when it drops the MBs. Such a write was then left
+unchecked while only aborted MBs held the bank, until the bank reference
+probe of Section 4.4 gave the cycle of every release.
 
 4.3 Table RAM traffic
 ---------------------
@@ -410,6 +417,72 @@ therefore started a slot whose fetch was still running, and the cancel of a
 running fetch is not reached at the top level, although B's group is its
 header alone and C's descriptor could follow B's packet after 51 cycles.
 
+4.4 Dropped MBs and bank releases
+---------------------------------
+
+``stray_closed`` sends a picture and lets it leave both outputs, then sends a
+misplaced MB of that picture and no group for it. In five of its six rounds
+the candidate driver holds the next picture's groups back until that
+picture's first descriptor has been taken. The stray MB must therefore be
+dropped without a group, or the source input stops and the cycle watchdog
+fails the test. The strays repeat the last MB, go back in the picture, lie
+outside the picture size, belong to the other stream, or come two at a time.
+In one round the next picture's groups wait on the candidate input instead,
+and the stray must not take the group at the head. Each round checks that
+every MB of the next picture is compared, that the next picture starts
+within 400 cycles of the stray's last beat, and that ERR shows
+SRC_MALFORMED but neither CAND_MISSING nor MB_DROPPED, and no abort marker
+may appear. On the RTL before the misplaced MB was dropped at once, the
+first round stops on the watchdog.
+
+``cand_missing_rule`` checks the rule of the interface's Errors section. Its
+rounds are an MB whose group is left out, a misplaced MB of the picture that
+is entering, an MB of another stream while a picture is entering, an MB of
+another stream while a picture that has entered is still open, MBs of a
+stream without a bank, MBs of a disabled stream, MBs of an aborted picture,
+a stray of a closed picture, and the first case again. In every round with
+a dropped MB, the group at the head of the candidate input is one that
+stays there, so that pairing the dropped MB would flag it. After each round
+ERR must show CAND_MISSING only in the first and last rounds, and
+SRC_MALFORMED and MB_DROPPED exactly where the round makes them, before
+the flags are cleared.
+
+The scoreboard judges every bank write by the bank references inside the
+engine, which the probe ``tq_tb_bank_mon``, bound into ``tq_top``, follows.
+It watches the descriptor answers (``regs_rsp_valid``, ``regs_rsp_drop``,
+``regs_rsp_qid``), the queue releases (``pre_dq_drop``, ``pre_dq_qid``,
+``out_dq_retire``, ``out_dq_qid``), the descriptors presented
+(``pre_desc_valid`` with stream, tag and position) and the APB access phase,
+all signals of the microarchitecture's descriptor resolution table and the
+ports. The scoreboard gives each descriptor taken at the source port the
+bank that its stream's active bank makes it reference, and the probe ties
+each queue entry to that bank. A write is decided in the first cycle of its
+access phase (interface, Rejected writes), and a release pulse marks the
+cycle in which its MB is sent or dropped, so the MB no longer holds the bank
+in that cycle. A write must be rejected when its bank is active, a commit of
+the stream is pending, or a queue entry holds the bank in that first access
+cycle, and accepted otherwise, with no cycle of tolerance. Only a write
+within six cycles of a commit written or taken is left unjudged when the
+mirror predicts acceptance, because the mirror sees a commit at the port.
+The same check also fails when the engine frees a bank while an MB that is
+not aborted and uses it has not left both outputs. SHADOW_WRITABLE is
+compared with the probe once the references have been still for four
+cycles. The probe thus closes the gap that left a bank held only by aborted
+MBs unchecked.
+
+``abort_bank_race`` runs 24 rounds of picture A on one bank followed by
+picture B, which takes a commit of the other bank, so that A's bank becomes
+the shadow while A's last MBs are in the engine. Once B has started, one
+output, the other, both or none is held, A is aborted, and firmware writes
+words of A's bank back to back with the values the bank holds, with 0 to 2
+idle cycles between transfers, until two writes are accepted. The outputs
+run again after 0 to 300 cycles. The test fails unless at least a quarter of
+the rounds abort A while a packet has started and end with a retire, and
+unless some round rejects a write in the cycle before the last release and
+some round accepts one in the release cycle itself. A write accepted one
+cycle too early or rejected one cycle too late therefore fails the
+scoreboard's check.
+
 5 Pruned policy
 ===============
 
@@ -482,10 +555,38 @@ and 80x64, noise 80x64 and 64x48) once per policy, as listed in
 picture followed by P pictures with four candidates searched in its own
 reconstruction, with the thresholds of Table 6 of the algorithm chapter.
 Every record is compared with the model in the same run, and the scoreboard
-prints the total of the record cost field. ``dv/scripts/cost_ratio.sh``
-sums the totals per policy, prints the mean RD evaluations per MB of each
+prints the total of the record cost field. ``make ratio`` also runs a second
+set of clips, listed in ``dv/tests/ratio_holdout.list``, which were not used
+to choose the thresholds: testsrc2 64x48 from frame 40 and 112x32,
+mandelbrot 96x32 from frame 120 and 64x64, and noise 96x48 and 48x48, at the
+same QPs. ``dv/scripts/cost_ratio.sh`` sums the totals per policy and per
+set, prints the two sets side by side with the mean RD evaluations per MB,
 and fails unless every run passed, every run printed its total and the
-pruned total is at most 1.03 times the full total.
+pruned total of each set is at most 1.03 times its full total. The
+thresholds are never changed to bring the second set within the limit.
+
+Table 4a gives the figures of ``make ratio`` on the RTL of commit 84b8076,
+with two jobs.
+
+Table 4a. Pruned-policy cost against the full policy.
+
+========================== ============ ============ ============
+Figure                     Limit        Tuning clips Held-out
+========================== ============ ============ ============
+MBs per policy                          636          585
+Full-policy record cost                 78,115,696   71,304,906
+Pruned-policy record cost               80,381,588   73,575,031
+RD evaluations per MB,                  139.9        139.1
+full policy
+RD evaluations per MB,                  39.7         40.9
+pruned policy
+Pruned against full        1.03         1.0290       1.0318
+========================== ============ ============ ============
+
+Every run passed and matched the model. The tuning clips give the figure of
+the earlier runs, and the held-out clips miss the limit by 0.18%, so the
+recommended thresholds hold the requirement only on the clips they were
+chosen on. This stands as a known issue.
 
 ``make ratio-model`` computes the same totals from the model alone. It
 builds the banks, pictures and four-candidate motion search of the ratio
@@ -729,8 +830,11 @@ or whose run crashes or reaches the wall-clock limit, is not killed.
 ``make mutants`` runs every row. ``MUTANT_UNITS`` can restrict the run to a
 comma-separated list of units (``all`` by default), and ``MUTANT_JOBS`` sets
 how many rows run at once. The run copies ``rtl/`` and ``dv/`` once, checks
-that each row's test passes on that unchanged copy, and then takes every row
-through these steps in its own copy:
+that each row's test passes on that unchanged copy, and takes every row
+through these steps in its own copy. The rows with an equivalence proof in
+``dv/mutants/proofs.tsv`` start first, because the proof of m45 alone runs
+for minutes, and the runs on the unchanged copy go alongside the rows. A row
+counts only once its test has passed on the unchanged copy.
 
 1. The old text must be exactly the code on the named line, without
    indentation or trailing comment. Otherwise the row's line is gone, and the
@@ -738,13 +842,16 @@ through these steps in its own copy:
    lines of the file that now hold the old text.
 2. The new text replaces that line, and the row's test is compiled without
    running it. A compile error makes the row no-build.
-3. The test runs. A test named ``top:NAME`` runs every seed of NAME in
-   ``dv/tests/regress.list`` through ``dv/scripts/run_tests.sh``, and
-   ``unit:FILELIST`` every run of that unit testbench in
-   ``dv/unit/units.list``.
+3. The test runs. A test named ``top:NAME:SEED`` runs the line of NAME with
+   that seed in ``dv/tests/regress.list``, and ``unit:FILELIST:SEED`` the run
+   of that unit testbench with that seed in ``dv/unit/units.list``. Without
+   the seed every line of the test runs. Each row names the shortest run
+   that killed it in the run with every seed, and a row that survived names
+   the shortest run of its test.
 4. A row that survives is looked up in ``dv/mutants/proofs.tsv``. There it is
    either proved equal to the design by eqy, for the named module with the
    named black boxes and unmatched signals, or waived for the reason given.
+   The proof runs on ``MUTANT_JOBS`` jobs, and on at least four.
 
 Table 6 gives the results that a row can end with. The run passes when every
 row is killed or equivalent, or waived, with no more than two waived.
@@ -911,7 +1018,15 @@ and m34 within ``tq_pre.v``, and they were renumbered.
 ran all 36 rows of the current table. It killed 31 rows, proved 3 equivalent
 (m02, m23 and m45) and left 2 waived (m14 and m46), with no survivor, no
 build error and no line gone. The 18 control rows and 18 data rows are
-spread over all units. Table 9 gives every row.
+spread over all units. Table 9 gives every row, with the tests of that run,
+each of which ran every seed of its list.
+
+The runner with one seed a row and the proofs first gave the same results
+on the same RTL (``make mutants`` with three jobs). It took 907 seconds of
+wall time against 718 seconds for the runner before it, because the machine
+was loaded by other work during the second run. The proof of m45 alone took
+895 seconds there against 515 in the first, on the same inputs, and it sets
+the wall time of both runs, which the change of seeds cannot shorten.
 
 Table 9. Mutant results of the last run.
 
@@ -1052,16 +1167,29 @@ It fails when a run fails, when lines or branches are below 90%, when a cover
 point is missed, when the report is missing or holds a line it cannot read,
 and when an exclusion has no reason or its range has moved.
 
-Table 11 gives the figures of the last run, in the CI entry point on the
-released RTL.
+``make test`` runs the list ``dv/tests/regress_vl.list`` on the same
+instrumented build, in the same folder (``build/cov``), so the build is made
+once (``dv/scripts/vl_build.sh``). The build carries a stamp, a hash of the
+Verilator version, its options and every file under ``rtl/``, ``dv/tb``,
+``dv/model``, ``dv/sva`` and ``dv/coverage``, and it is rebuilt whenever the
+stamp changes. ``dv/scripts/vl_runs.sh`` keeps with each passing run the
+stamp and options it ran with, and ``make coverage`` takes such a run and its
+data as they are instead of running it again. Every other run, and every run
+after a change of any of those files, runs anew.
+
+Table 11 gives the figures of the last run, on the RTL of commit 84b8076
+with three jobs, after ``make test`` had made the build and the runs of
+``dv/tests/regress_vl.list``. That run took 50 seconds of wall time, and
+one build and all runs without ``make test`` before it took 533 seconds on
+the released RTL, of which about 315 went to the build.
 
 Table 11. Coverage of ``rtl/core``.
 
 ================ ======== ========================= ==================
 Figure           Target   Measured                  Run
 ================ ======== ========================= ==================
-Lines            90%      99.4% (3,681 of 3,704)    ``make coverage``
-Branches         90%      98.7% (1,864 of 1,889)    ``make coverage``
+Lines            90%      99.4% (3,692 of 3,715)    ``make coverage``
+Branches         90%      98.6% (1,890 of 1,916)    ``make coverage``
 Test-plan points all 41   41 of 41                  ``make coverage``
 ================ ======== ========================= ==================
 

@@ -39,23 +39,31 @@ def sim(filelist, top, *more):
             env["SIM_TOP_OPT"], top] + list(more))
 
 
+def listed_runs(kind, name, seed, folder, clips):
+    """Runs of a test as (filelist, top, seed, plusargs...), all seeds or the one named."""
+    if kind == "unit":
+        lines = [l.split() for l in open(os.path.join(folder, "dv/unit/units.list")) if l[0] != "#"]
+        runs = [r for r in lines if r and r[0] == name]
+    else:
+        lines = [l.split() for l in open(os.path.join(folder, "dv/tests/regress.list"))
+                 if l[0] != "#"]
+        runs = [["dv/tb/tb.f", "tb", r[1], "+TEST=" + name, "+CLIPDIR=" + clips] + r[2:]
+                for r in lines if r and r[0] == name]
+    return [r for r in runs if seed is None or r[2] == seed]
+
+
 def test(name, folder, clips):
-    """Build and run one test: pass, fail, timeout, error (crash or no result) or no-build."""
-    kind, name = name.split(":")
-    runs = [l.split() for l in open(os.path.join(folder, "dv/unit/units.list")) if l[0] != "#"]
-    runs = [r for r in runs if r and r[0] == name] if kind == "unit" else [["dv/tb/tb.f", "tb"]]
+    """Build and run one test: pass, fail, timeout, error (crash or no result) or no-build.
+    NAME is top:TEST or unit:FILELIST, with :SEED to run that seed of the list alone."""
+    kind, name, *seed = name.split(":")
+    runs = listed_runs(kind, name, seed[0] if seed else None, folder, clips)
     build = sim(runs[0][0], runs[0][1], *os.environ["SIM_BUILD_OPT"].split()) if runs else None
     if not build or sh(build, folder, os.path.join(folder, "build.log")) != 0:
         return "no-build"
     codes = []
-    if kind == "top":
-        sh(["bash", "dv/scripts/run_tests.sh", "test", clips, "1", name], folder,
-           os.path.join(folder, "run_tests.log"), 3600)
-        path = os.path.join(folder, "test/results.txt")
-        results = open(path).read() if os.path.exists(path) else ""
-        codes = [0] * results.count("PASS ")
-        codes += [int(rc) or 1 for rc in re.findall(r"^FAIL \S+ \(exit (\d+)", results, re.M)]
-    for filelist, top, seed, *plusargs in runs if kind == "unit" else []:
+    for filelist, top, seed, *plusargs in runs:
+        if "+RANDINIT" in plusargs:
+            plusargs += os.environ.get("SIM_RANDINIT", "").replace("@SEED@", seed).split()
         log = os.path.join(folder, "%s_s%s.log" % (top, seed))
         rc = sh(sim(filelist, top, os.environ["SIM_SEED_OPT"], seed, *plusargs), folder, log)
         summary = re.findall(r"^(?:\w+: )?(\d+) passed, (\d+) failed", open(log).read(), re.M)
@@ -66,7 +74,7 @@ def test(name, folder, clips):
     return "timeout" if 124 in codes else "pass" if codes and not any(codes) else "error"
 
 
-def prove(row, folder):
+def prove(row, folder, jobs=4):
     """Settle a survivor from proofs.tsv: an equivalence proof, or a waiver with its reason."""
     proofs = {p["id"]: p for p in read(PROOFS, ("id", "top", "blackbox", "nomatch", "reason"))}
     if row["id"] not in proofs or proofs[row["id"]]["top"] == "waived":
@@ -83,11 +91,12 @@ def prove(row, folder):
                                           for n in nomatch if n != "-")
     text += "\n[strategy sat]\nuse sat\ndepth 2\n"
     open(os.path.join(folder, "proof.eqy"), "w").write(text)
-    rc = sh(["eqy", "-f", "proof.eqy", "-d", "eqy", "-j", "4"], folder, folder + "/eqy.log", 1800)
+    rc = sh(["eqy", "-f", "proof.eqy", "-d", "eqy", "-j", str(jobs)], folder, folder + "/eqy.log",
+            1800)
     return "equivalent" if rc == 0 else "survived"
 
 
-def mutate(row, out, clips):
+def mutate(row, out, clips, jobs=4):
     folder = os.path.join(out, row["id"])
     shutil.rmtree(folder, ignore_errors=True)
     for part in ("rtl", "dv"):
@@ -106,7 +115,7 @@ def mutate(row, out, clips):
     if "file" not in row:
         return result
     result = {"fail": "killed", "pass": "survived"}.get(result, result)
-    return prove(row, folder) if result == "survived" else result
+    return prove(row, folder, jobs) if result == "survived" else result
 
 
 def run(out, clips, jobs=2):
@@ -119,13 +128,23 @@ def run(out, clips, jobs=2):
     for part in ("rtl", "dv"):
         shutil.copytree(os.path.join(ROOT, part), os.path.join(out, "source", part))
     tests = sorted({row["test"] for row in rows})
+
+    # Rows that end in an equivalence proof take longest, so they start first.
+    # Every test must pass on the unchanged RTL before its rows count, and the
+    # clean runs go alongside the rows rather than ahead of them.
+    proofs = {p["id"] for p in read(PROOFS, ("id", "top", "blackbox", "nomatch", "reason"))
+              if p["top"] != "waived"}
+    order = sorted(range(len(rows)), key=lambda i: rows[i]["id"] not in proofs)
     with ThreadPoolExecutor(int(jobs)) as pool:
-        # Every test must pass on the unchanged RTL before its rows count
-        clean = pool.map(lambda t: mutate({"id": "clean_" + re.sub(r"\W", "_", t), "test": t},
-                                          out, clips), tests)
-        clean = dict(zip(tests, clean))
-        results = list(pool.map(lambda r: mutate(r, out, clips) if clean[r["test"]] == "pass"
-                                else "test %s on clean RTL" % clean[r["test"]], rows))
+        # A proof splits into thousands of small runs; it may use every job,
+        # because the other rows are done long before it.
+        futures = {i: pool.submit(mutate, rows[i], out, clips, max(4, int(jobs))) for i in order}
+        clean = {t: pool.submit(mutate, {"id": "clean_" + re.sub(r"\W", "_", t), "test": t},
+                                out, clips) for t in tests}
+        clean = {t: f.result() for t, f in clean.items()}
+        results = [futures[i].result() if clean[row["test"]] == "pass"
+                   else "test %s on clean RTL" % clean[row["test"]]
+                   for i, row in enumerate(rows)]
     with open(os.path.join(out, "results.tsv"), "w") as handle:
         for row, result in zip(rows, results):
             line = "%-4s %-6s %-8s %-30s %s" % (row["id"], row["unit"], row["kind"], row["test"],
