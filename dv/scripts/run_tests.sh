@@ -86,8 +86,19 @@ export OUT=$out
 
 xargs -a "$jobs_file" -d '\n' -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} | tee "$out/results.txt"
 
-# Verilator builds and runs the same testbench
-if [ -z "$filter" ] && [ -f "$vl_list" ]; then
+# Verilator builds and runs the same testbench. The engine's build is the one
+# that make coverage shares (VL_DIR, set by dv/coverage/coverage.mk).
+if [ -z "$filter" ] && [ -f "$vl_list" ] && [ "$tb_f" = dv/tb/tb.f ]; then
+  vdir=${VL_DIR:-$out/vl}
+  if bash dv/scripts/vl_build.sh "$vdir/obj" "$jobs" >"$out/vl_build.txt" 2>&1; then
+    cat "$out/vl_build.txt"
+    bash dv/scripts/vl_runs.sh "$vdir/obj" "$vdir/runs" "$clips" "$jobs" "$vl_list" |
+      sed -E "s/^(PASS|FAIL) /\1 vl_${prefix}/" | tee -a "$out/results.txt"
+  else
+    cat "$out/vl_build.txt"
+    echo "FAIL vl_${prefix}build log: $vdir/obj/build.log" | tee -a "$out/results.txt"
+  fi
+elif [ -z "$filter" ] && [ -f "$vl_list" ]; then
   vdir=$out/vl
   mkdir -p "$vdir"
   if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" \
@@ -106,7 +117,7 @@ if [ -z "$filter" ] && [ -f "$vl_list" ]; then
       fi
     done | tee -a "$out/results.txt"
   else
-    echo "FAIL vl_build log: $vdir/build.log" | tee -a "$out/results.txt"
+    echo "FAIL vl_${prefix}build log: $vdir/build.log" | tee -a "$out/results.txt"
   fi
 fi
 
