@@ -292,8 +292,9 @@ class tq_err_tests extends tq_probe_tests;
 
     // a stray of a closed picture, the next picture's group at the head
     begin
-      tq_picture next = new_picture(0, cfg0);
-      pic = new_picture(0, cfg0);
+      tq_picture next;
+      pic  = new_picture(0, cfg0);
+      next = new_picture(0, cfg0);
       env.send(pic);
       env.drain();
       clear_err();
