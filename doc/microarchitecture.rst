@@ -780,3 +780,86 @@ product, so its J stage starts at flops too. The I4 store and ``lr_mb_i4``
 come one cycle later than a single-stage product would give them, which is
 still ahead of the SSD of the same mode and of the first read of
 ``lr_mb_i4`` after the I16 modes.
+
+5.1 Budgets between units
+-------------------------
+
+Every path between two units closes in one period, less the clock
+uncertainty. Each unit port has a share of the period, and the shares of the
+units along one path add up to the period. A unit output must be settled 35%
+of the period after the clock edge, and the receiving unit has the other 65%
+from its input port to its flops. An output driven from a flop, or from a flop
+through a short select on local state, meets the driving share. A path that
+enters a unit and leaves it again through logic (a read of a buffer by
+address, or a handshake answered in the same cycle) crosses three or four
+units and has shares of its own. Table 16 lists those paths and Table 17 the
+port delays that give them. Every other port has the default shares.
+``pnr/tq_unit.sdc`` sets these delays for the unit being laid out, so a
+unit laid out alone is checked against its own share of each path.
+
+Table 16. Paths through a unit.
+
+============================ =============================== ======================
+Path                         Units                           Shares (%)
+============================ =============================== ======================
+Pool reads (levels, pixels)  tq_out, tq_pool, tq_out         20, 45, 35
+Write-back samples           tq_cost, tq_pool, tq_nbr        20, 45, 35
+Level buffer take            tq_pool, tq_cost, tq_pool       20, 45, 35
+Buffer take after an abort   tq_pre, tq_cost, tq_inter,      15, 15, 40, 30
+                             tq_pool
+Chroma and inter buffer      tq_pool, tq_inter, tq_pool      20, 50, 30
+take
+Source buffer read           tq_inter, tq_pre, tq_inter      20, 45, 35
+Stage-2 slot, release        tq_cost, tq_pre, tq_regs        20, 45, 35
+Stage-2 valid                tq_nbr or tq_regs, tq_pre,      20, 45, 35
+                             tq_cost
+Descriptor queue, drop       tq_cost or tq_regs, tq_pre,     20, 45, 35
+                             tq_regs
+Descriptor accept, source    tq_regs or tq_out, tq_pre,      20, 45, 35
+ready                        tq_regs or input buffer
+Stage-1 abort                tq_regs, tq_pre, tq_regs,       20, 35, 20, 25
+                             tq_pre
+============================ =============================== ======================
+
+Table 17 gives the maximum port delays, as shares of the period, that differ
+from the default of 35% on inputs and 65% on outputs.
+
+Table 17. Port delays of the paths through a unit.
+
+========= ==================================================== ====== =========
+Unit      Ports                                                Input  Output
+========= ==================================================== ====== =========
+tq_out    out_rd_*, out_px_*, out_mk_hold                      ..     80
+tq_out    pool_rd_*, pool_px_*                                 65     ..
+tq_pool   out_rd_*, out_px_*, cost_wb_lbuf, cost_wb_cbuf       20     ..
+tq_pool   pool_rd_*, pool_px_*, pool_wb_*                      ..     35
+tq_pool   pool_la_*, pool_lb_*, pool_cb_*                      ..     80
+tq_pool   cost_la_take                                         65     ..
+tq_pool   inter_lb_take, inter_cb_take                         70     ..
+tq_cost   cost_wb_lbuf, cost_wb_cbuf, cost_s2_release,         ..     80
+          cost_s2_drop
+tq_cost   pool_la_valid, pool_la_id                            20     ..
+tq_cost   pre_s2_abort                                         15     ..
+tq_cost   cost_la_take                                         ..     35
+tq_cost   cost_mb_abort                                        ..     70
+tq_cost   pre_s2_valid                                         65     ..
+tq_inter  pool_lb_*, pool_cb_*                                 20     ..
+tq_inter  cost_mb_abort                                        30     ..
+tq_inter  inter_lb_take, inter_cb_take                         ..     30
+tq_inter  inter_src_blk                                        ..     80
+tq_inter  pre_src_x                                            65     ..
+tq_nbr    pool_wb_*, pre_s2_slot_ws                            65     ..
+tq_nbr    nbr_fetch_done                                       ..     80
+tq_regs   regs_ws_done, regs_dq_ready, regs_abort_*            ..     80
+tq_regs   pre_s2_slot, pre_dq_qid, pre_dq_drop, pre_desc_valid 65     ..
+tq_regs   pre_abort_valid                                      55     ..
+tq_regs   regs_abort_ack                                       ..     25
+tq_pre    pre_s2_abort                                         ..     85
+tq_pre    inter_src_blk, cost_s2_release, cost_s2_drop,        20     ..
+          nbr_fetch_done, regs_ws_done, regs_dq_ready,
+          regs_abort_*, out_mk_hold
+tq_pre    pre_src_x, pre_s2_slot_ws, pre_s2_valid, pre_dq_*,   ..     35
+          pre_desc_valid, s_src_tready
+tq_pre    pre_abort_valid                                      ..     45
+tq_pre    regs_abort_ack                                       75     ..
+========= ==================================================== ====== =========
