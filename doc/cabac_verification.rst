@@ -464,3 +464,80 @@ Measure   Covered        Share
 Lines     2,220 of 2,407 92.2%
 Branches  832 of 892     93.3%
 ========= ============== =======
+
+9 Mutants
+=========
+
+Rows m48 to m77 of the mutant table (``dv/mutants/mutants.tsv``) are 30
+deliberate test bugs in the coder, 15 control and 15 data, drawn by
+``dv/scripts/mutants.py draw`` once the coder's RTL had gone ten minutes
+without a change. Each unit's files were drawn on their own so that every
+unit has rows (control and data): record input 3 and 2, neighbors 2 and 2,
+sequencer 3 and 4, arithmetic coder 3 and 3, packer 2 and 2, register file 2
+and 2. The top file ``tq_cabac.v`` holds only wiring and was not drawn. A row
+names the unit testbench that lists its file, or else a top-level test of
+``dv/cabac/tests/regress.list`` (``cabac:NAME``).
+
+The run used ``make mutants MUTANT_UNITS=cabac_in,cabac_nbr,cabac_se,cabac_ae,cabac_nal,cabac_regs
+MUTANT_JOBS=3``. Table 9 gives the result of every row. m71 was taken from
+the first run, and its proof was run on that run's copy, because the proof
+alone took 20 minutes on four jobs (the context tables of
+``tq_cabac_ae_init`` form some 570 partitions). ``tq_cabac_ae_init.v`` has
+not changed since. The other 29 rows come from a later run on the RTL after the
+timing changes, which took 6 minutes.
+
+Two bench changes came from the first run. The arithmetic coder's testbench
+had no watchdog in its driver, so m58 and m73 left it waiting without end. It now
+ends at its cycle watchdog wherever it waits. The record input's testbench
+did not check the top entry reads, so m50, which names the wrong slot for
+the read of a record that skips the reserved slot, survived. It now checks
+that every coded slot had a read named with its slot and column since the
+slot was last released.
+
+Table 9. Mutant rows of the coder.
+
+==== ========== ======= ======================================= ==========
+Row  Unit       Kind    Test                                    Result
+==== ========== ======= ======================================= ==========
+m48  cabac_in   control unit:dv/cabac/unit/in/tb_cabac_in.f     survived
+m49  cabac_in   control unit:dv/cabac/unit/in/tb_cabac_in.f     killed
+m50  cabac_in   control unit:dv/cabac/unit/in/tb_cabac_in.f     killed
+m51  cabac_nbr  control cabac:rand_records                      survived
+m52  cabac_nbr  control cabac:rand_records                      killed
+m53  cabac_se   control unit:dv/cabac/unit/se/tb_cabac_se_res.f survived
+m54  cabac_se   control unit:dv/cabac/unit/se/tb_cabac_se_res.f killed
+m55  cabac_se   control unit:dv/cabac/unit/se/tb_cabac_se_res.f survived
+m56  cabac_ae   control unit:dv/cabac/unit/ae/tb_cabac_ae.f     survived
+m57  cabac_ae   control unit:dv/cabac/unit/ae/tb_cabac_ae.f     killed
+m58  cabac_ae   control unit:dv/cabac/unit/ae/tb_cabac_ae.f     killed
+m59  cabac_nal  control cabac:rand_records                      survived
+m60  cabac_nal  control cabac:rand_records                      equivalent
+m61  cabac_regs control cabac:rand_records                      survived
+m62  cabac_regs control cabac:regs                              killed
+m63  cabac_in   data    unit:dv/cabac/unit/in/tb_cabac_in.f     killed
+m64  cabac_in   data    unit:dv/cabac/unit/in/tb_cabac_in.f     killed
+m65  cabac_nbr  data    cabac:rand_records                      killed
+m66  cabac_nbr  data    cabac:rand_records                      killed
+m67  cabac_se   data    unit:dv/cabac/unit/se/tb_cabac_se.f     killed
+m68  cabac_se   data    unit:dv/cabac/unit/se/tb_cabac_se.f     killed
+m69  cabac_se   data    unit:dv/cabac/unit/se/tb_cabac_se.f     killed
+m70  cabac_se   data    unit:dv/cabac/unit/se/tb_cabac_se.f     killed
+m71  cabac_ae   data    unit:dv/cabac/unit/ae/tb_cabac_ae.f     equivalent
+m72  cabac_ae   data    unit:dv/cabac/unit/ae/tb_cabac_ae.f     equivalent
+m73  cabac_ae   data    unit:dv/cabac/unit/ae/tb_cabac_ae.f     killed
+m74  cabac_nal  data    cabac:rand_records                      killed
+m75  cabac_nal  data    cabac:rand_records                      killed
+m76  cabac_regs data    cabac:regs                              killed
+m77  cabac_regs data    cabac:abort_wait                        killed
+==== ========== ======= ======================================= ==========
+
+The seven survivors are six reset values and one late write. Each reset
+value is loaded before any output can depend on it, and m51 writes a top
+entry into its slot register one cycle late, long before the slot is coded.
+No test can kill them, but eqy proves only combinational equivalence between
+matched registers, so it cannot prove them, and the table's two waivers are
+already taken. Their units therefore stay in ``dv/mutants/waiting.tsv``, each
+with its reason, and ``make mutants`` leaves the coder's rows out until a
+sequential proof settles them. A SymbiYosys miter of the two copies of
+``tq_cabac_ae_range`` from reset was tried for m56 and did not get past the
+model generation, so it is not in the flow.
