@@ -538,6 +538,8 @@ No test can kill them, but eqy proves only combinational equivalence between
 matched registers, so it cannot prove them, and the table's two waivers are
 already taken. Their units therefore stay in ``dv/mutants/waiting.tsv``, each
 with its reason, and ``make mutants`` leaves the coder's rows out until a
-sequential proof settles them. A SymbiYosys miter of the two copies of
-``tq_cabac_ae_range`` from reset was tried for m56 and did not get past the
-model generation, so it is not in the flow.
+sequential proof settles them. A trial SymbiYosys miter of the two copies
+of ``tq_cabac_ae_range`` from reset (abc pdr, registers without reset started
+at zero in both) gave a difference for m56 only where bins arrive before any
+SLICE token, which the sequencer never sends. Such a proof therefore needs
+the token order as an assumption. It is not in the flow.
