@@ -263,7 +263,7 @@ module tq_cabac_ae_out (
             held       <= p3_byte;
             run_count  <= {RUN_W{1'b0}};
           end else if (p3_byte_valid && held_valid) begin
-            run_count <= run_count + 1'b1;
+            run_count <= count_up(run_count);
           end else if (p3_byte_valid) begin
             held_valid <= 1'b1;
             held       <= p3_byte;
@@ -338,5 +338,18 @@ module tq_cabac_ae_out (
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Run count increment in halves
+  // ---------------------------------------------------------------------------
+  // The upper half steps on an AND of the lower half, beside the lower half's
+  // own increment, so that no carry ripples through all bits.
+  function [RUN_W-1:0] count_up;
+    input [RUN_W-1:0] value;
+    begin
+      count_up = {value[RUN_W-1:RUN_W/2] + {{(RUN_W / 2 - 1) {1'b0}}, &value[RUN_W/2-1:0]},
+                  value[RUN_W/2-1:0] + 1'b1};
+    end
+  endfunction
 
 endmodule

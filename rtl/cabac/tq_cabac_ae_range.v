@@ -149,7 +149,7 @@ module tq_cabac_ae_range (
       csa_sum = csa_a ^ csa_b ^ csa_c;
       csa_carry = {(csa_a[LOW_W-1:0] & csa_b[LOW_W-1:0]) | (csa_a[LOW_W-1:0] & csa_c[LOW_W-1:0]) |
                    (csa_b[LOW_W-1:0] & csa_c[LOW_W-1:0]), 1'b1};
-      lps_low_quarter[qi] = csa_sum + csa_carry;
+      lps_low_quarter[qi] = add_low(csa_sum, csa_carry);
       lps_shifted_quarter[qi] = {{BITS_W{1'b0}}, lps_low_quarter[qi][LOW_W-1:0]} <<
           p1_norm_shifts[qi*SHIFT_W+:SHIFT_W];
     end
@@ -325,5 +325,24 @@ module tq_cabac_ae_range (
       p1_regular_lps <= in_bin && in_mode == TQC_MODE_REGULAR && in_lps;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Carry-select add of the carry-save low
+  // ---------------------------------------------------------------------------
+  // The upper six bits are added for both carries from the lower five, so
+  // that the top bits of low, which leave first, do not wait for a ripple.
+  function [LOW_W:0] add_low;
+    input [LOW_W:0] a;
+    input [LOW_W:0] b;
+    reg [5:0] low;
+    reg [5:0] high0;
+    reg [5:0] high1;
+    begin
+      low     = {1'b0, a[4:0]} + {1'b0, b[4:0]};
+      high0   = a[LOW_W:5] + b[LOW_W:5];
+      high1   = a[LOW_W:5] + b[LOW_W:5] + 6'd1;
+      add_low = {low[5] ? high1 : high0, low[4:0]};
+    end
+  endfunction
 
 endmodule
