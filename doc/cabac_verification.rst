@@ -542,4 +542,7 @@ sequential proof settles them. A trial SymbiYosys miter of the two copies
 of ``tq_cabac_ae_range`` from reset (abc pdr, registers without reset started
 at zero in both) gave a difference for m56 only where bins arrive before any
 SLICE token, which the sequencer never sends. Such a proof therefore needs
-the token order as an assumption. It is not in the flow.
+the token order as an assumption. The same miter proved m59 equal at the
+ports of ``tq_cabac_nal_out`` in seconds, and did not close m53 and m55 of
+``tq_cabac_se_res`` within five and seven minutes. These trials are not in
+the flow, so they settle no row.
