@@ -104,8 +104,8 @@ nbr_fetch_done         nbr   2     per slot: top context complete
 pre_s2_valid           pre   1     slot pre_s2_slot holds a complete MB
 pre_s2_slot            pre   1     stage-2 slot
 pre_s2_slot_ws         pre   1     stage-2 slot of the next cycle, for the
-                                   registered working-set view
-pre_s2_slot_nbr        pre   1     stage-2 slot, for tq_nbr
+                                   registered working-set view and the
+                                   registered context of tq_nbr
 pre_s2_qid             pre   2     its queue entry
 pre_s2_ncand           pre   3     bound candidates (0 to 4)
 pre_s2_flags           pre   7     record flags (interface Table 6)
@@ -137,8 +137,11 @@ group.
 2.2 Descriptor resolution
 -------------------------
 
-tq_pre presents each descriptor to tq_regs in the cycle it is accepted. One
-cycle later tq_regs answers. A dropped MB takes no queue entry.
+tq_pre presents each descriptor to tq_regs in the cycle it is accepted. The
+stream, tag, position and QP delta come to tq_regs straight from the source
+buffer at the top level, in the same cycle, and tq_pre adds the acceptance
+and the slice start. One cycle later tq_regs answers. A dropped MB takes no
+queue entry.
 
 Table 3. Descriptor resolution.
 
@@ -147,12 +150,12 @@ Signal               From  Width Meaning
 ==================== ===== ===== ============================================
 regs_dq_ready        regs  1     the queue can take an entry
 pre_desc_valid       pre   1     descriptor accepted this cycle
-pre_desc_stream      pre   3
-pre_desc_tag         pre   4
-pre_desc_mbx         pre   8
-pre_desc_mby         pre   8
+src_desc_stream      src   3
+src_desc_tag         src   4
+src_desc_mbx         src   8
+src_desc_mby         src   8
 pre_desc_slice       pre   1
-pre_desc_qpd         pre   7     signed
+src_desc_qpd         src   7     signed
 regs_rsp_valid       regs  1     answer, one cycle after pre_desc_valid
 regs_rsp_drop        regs  1     stream disabled or without a bank
 regs_rsp_qid         regs  2
@@ -303,7 +306,11 @@ only after MB n-1's write-back is done, MB n always sees the right corner,
 at every picture width and whether or not MB n had arrived.
 
 Table 6 lists the stage-2 context. It is stable from ``cost_mb_start`` until
-the next ``cost_mb_start``. Arrays of 4x4 blocks are in raster order.
+the next ``cost_mb_start``. Arrays of 4x4 blocks are in raster order. Every
+output is a flop. tq_nbr loads it in the cycle before ``cost_mb_start``, on
+``cost_mb_start_next`` and from the slot that ``pre_s2_slot_ws`` names, with
+the values that its stores and the left and corner registers take at that
+edge, so the context shows in the cycle of ``cost_mb_start`` as before.
 
 Table 6. Stage-2 context.
 
@@ -361,6 +368,8 @@ cost_wb_kind           cost  2
 ====================== ===== ======= =========================================
 
 tq_cost issues ``cost_mb_start`` only while ``nbr_wb_busy`` is low.
+``cost_mb_start_next`` is high in the cycle before each ``cost_mb_start``
+and only then.
 
 4 Stage 2
 =========
@@ -617,7 +626,8 @@ backlog therefore holds descriptors at the port, and tq_top ties the
 tq_cost pulses ``cost_perf_done`` when an MB's decision is complete,
 with ``cost_perf_cycles`` (16 bits, saturating) counting from
 ``cost_mb_start`` to that cycle. tq_regs accumulates the PERF registers from
-them.
+them. The count is kept as two bytes, with the carry into the upper byte and
+the saturation taken from flags set one cycle ahead.
 
 4.9 Pruned policy
 -----------------

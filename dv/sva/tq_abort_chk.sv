@@ -11,10 +11,10 @@ module tq_abort_chk (
     input logic [  3:0] regs_abort_tag,
     input logic [  7:0] regs_abort_gen,
     input logic         pre_desc_valid,
-    input logic [  2:0] pre_desc_stream,
-    input logic [  3:0] pre_desc_tag,
-    input logic [  7:0] pre_desc_mbx,
-    input logic [  7:0] pre_desc_mby,
+    input logic [  2:0] src_desc_stream,
+    input logic [  3:0] src_desc_tag,
+    input logic [  7:0] src_desc_mbx,
+    input logic [  7:0] src_desc_mby,
     input logic         s_src_tvalid,
     input logic         s_src_tready,
     input logic         m_rec_tvalid,
@@ -120,9 +120,9 @@ module tq_abort_chk (
       end
 
       // a new picture with the closed tag opens its stream again
-      if (pre_desc_valid && pre_desc_mbx == 8'd0 && pre_desc_mby == 8'd0) begin
-        if (rec_closed_tag[pre_desc_stream] == pre_desc_tag) rec_closed[pre_desc_stream] <= 1'b0;
-        if (pix_closed_tag[pre_desc_stream] == pre_desc_tag) pix_closed[pre_desc_stream] <= 1'b0;
+      if (pre_desc_valid && src_desc_mbx == 8'd0 && src_desc_mby == 8'd0) begin
+        if (rec_closed_tag[src_desc_stream] == src_desc_tag) rec_closed[src_desc_stream] <= 1'b0;
+        if (pix_closed_tag[src_desc_stream] == src_desc_tag) pix_closed[src_desc_stream] <= 1'b0;
       end
 
       if (rec_head) begin

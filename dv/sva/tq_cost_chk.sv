@@ -7,6 +7,8 @@ module tq_cost_chk (
     input logic         rst_n,
     // ports
     input logic         cost_mb_start,
+    input logic         cost_mb_start_next,
+    input logic [ 15:0] cost_perf_cycles,
     input logic         cost_ipl_valid,
     input logic         cost_ipl_i16,
     input logic [  3:0] cost_ipl_mode,
@@ -490,6 +492,34 @@ module tq_cost_chk (
   cover property (@(posedge clk) $rose(i4_cut) && commits == 16);
   c_pruned_i4_wins :
   cover property (@(posedge clk) (mb_state == ST_PICK) && mb_pruned && win_type == MB_I4);
+
+  // Stage-2 cycle count against a plain saturating counter
+  localparam logic [3:0] ST_WB = 4'd9;
+  localparam logic [3:0] ST_RELEASE = 4'd11;
+  localparam logic [3:0] ST_GAP = 4'd12;
+  logic [15:0] ref_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_cycles <= '0;
+    end else if (cost_mb_start) begin
+      ref_cycles <= 16'd1;
+    end else if (!(mb_state inside {ST_IDLE, ST_PICK, ST_WB, ST_HAND, ST_RELEASE, ST_GAP}) &&
+                 ref_cycles != 16'hFFFF) begin
+      ref_cycles <= ref_cycles + 16'd1;
+    end
+  end
+
+  a_perf_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n) cost_perf_cycles == ref_cycles)
+  else $error("stage-2 cycle count %0d, expected %0d", cost_perf_cycles, ref_cycles);
+
+  // tq_nbr registers its context on the early start
+  a_start_next :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> cost_mb_start == $past(
+      cost_mb_start_next
+  ))
+  else $error("cost_mb_start does not follow cost_mb_start_next");
 
 endmodule
 

@@ -165,7 +165,7 @@ bind tq_nbr tq_nbr_chk #(
     .pre_s1_start    (pre_s1_start),
     .pre_s1_slot     (pre_s1_slot),
     .nbr_fetch_done  (nbr_fetch_done),
-    .cost_mb_start   (cost_mb_start),
+    .cost_mb_start   (mb_start_q),
     .cost_wb_valid   (cost_wb_valid),
     .nbr_wb_busy     (nbr_wb_busy),
     .ctx             (ctx),

@@ -57,7 +57,6 @@ module tq_pre_chk (
     input logic [  1:0] drain_done,
     input logic         s2_ptr_q,
     input logic         pre_s2_slot_ws,
-    input logic         pre_s2_slot_nbr,
     input logic [  1:0] spp_done
 );
 
@@ -211,10 +210,9 @@ module tq_pre_chk (
       |-> pre_dq_drop && (regs_ws_done & nbr_fetch_done & drain_done) == drain_done)
   else $error("abandoned slot freed before its fetches ended");
 
-  a_slot_nbr :
-  assert property (@(posedge clk) disable iff (!rst_n) pre_s2_slot_nbr == s2_ptr_q &&
-      pre_s2_slot == s2_ptr_q)
-  else $error("neighbor slot select differs from the stage-2 slot");
+  a_slot_s2 :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_s2_slot == s2_ptr_q)
+  else $error("stage-2 slot select differs from the slot pointer");
 
   a_slot_ws_ahead :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> pre_s2_slot == $past(
@@ -324,7 +322,6 @@ bind tq_pre tq_pre_chk u_tq_pre_chk (
     .drain_done          (drain_done),
     .s2_ptr_q            (s2_ptr_q),
     .pre_s2_slot_ws      (pre_s2_slot_ws),
-    .pre_s2_slot_nbr     (pre_s2_slot_nbr),
     .spp_done            (spp_done)
 );
 

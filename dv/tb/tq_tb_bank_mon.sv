@@ -9,10 +9,10 @@ module tq_tb_bank_mon (
     input logic       penable,
     input logic       pready,
     input logic       pre_desc_valid,
-    input logic [2:0] pre_desc_stream,
-    input logic [3:0] pre_desc_tag,
-    input logic [7:0] pre_desc_mbx,
-    input logic [7:0] pre_desc_mby,
+    input logic [2:0] src_desc_stream,
+    input logic [3:0] src_desc_tag,
+    input logic [7:0] src_desc_mbx,
+    input logic [7:0] src_desc_mby,
     input logic       regs_rsp_valid,
     input logic       regs_rsp_drop,
     input logic [1:0] regs_rsp_qid,
@@ -43,8 +43,8 @@ module tq_tb_bank_mon (
       if (out_dq_retire) tq_bank_probe::release_entry(int'(out_dq_qid), cycle, 1'b1);
       if (regs_rsp_valid) tq_bank_probe::answer(regs_rsp_drop, int'(regs_rsp_qid), cycle);
       if (pre_desc_valid)
-        tq_bank_probe::present(int'(pre_desc_stream), int'(pre_desc_tag), int'(pre_desc_mbx),
-                               int'(pre_desc_mby));
+        tq_bank_probe::present(int'(src_desc_stream), int'(src_desc_tag), int'(src_desc_mbx),
+                               int'(src_desc_mby));
     end
     cycle++;
   end
@@ -58,10 +58,10 @@ bind tq_top tq_tb_bank_mon u_tq_tb_bank_mon (
     .penable        (penable),
     .pready         (pready),
     .pre_desc_valid (pre_desc_valid),
-    .pre_desc_stream(pre_desc_stream),
-    .pre_desc_tag   (pre_desc_tag),
-    .pre_desc_mbx   (pre_desc_mbx),
-    .pre_desc_mby   (pre_desc_mby),
+    .src_desc_stream(src_desc_stream),
+    .src_desc_tag   (src_desc_tag),
+    .src_desc_mbx   (src_desc_mbx),
+    .src_desc_mby   (src_desc_mby),
     .regs_rsp_valid (regs_rsp_valid),
     .regs_rsp_drop  (regs_rsp_drop),
     .regs_rsp_qid   (regs_rsp_qid),

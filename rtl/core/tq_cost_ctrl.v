@@ -29,6 +29,7 @@ module tq_cost_ctrl (
     output wire        abort_now,
     output wire        drop_now,
     output reg         cost_mb_start,
+    output wire        cost_mb_start_next,
     output reg         cost_mb_pick,
     output reg         cost_mb_drop,
     output reg         cost_wb_valid,
@@ -36,7 +37,7 @@ module tq_cost_ctrl (
     output reg         cost_s2_release,
     output reg         cost_s2_drop,
     output reg         cost_perf_done,
-    output reg  [15:0] cost_perf_cycles,
+    output wire [15:0] cost_perf_cycles,
     output reg  [ 7:0] i16_list,
     output reg  [ 2:0] i16_count,
     output reg  [31:0] lr_mb_i4,
@@ -81,7 +82,11 @@ module tq_cost_ctrl (
   // flight finish, is decided as usual to free the losing buffers, and then returns its
   // winners instead of writing back and handing off.
   assign abort_now = mb_abort || pre_s2_abort;
-  assign drop_now  = abort_now && (mb_state == ST_PICK || mb_state == ST_WB || mb_state == ST_HAND);
+
+  // cost_mb_start one cycle ahead, for the registered neighbor context
+  assign cost_mb_start_next = (mb_state == ST_IDLE) && pre_s2_valid && !pre_s2_abort &&
+      !nbr_wb_busy;
+  assign drop_now = abort_now && (mb_state == ST_PICK || mb_state == ST_WB || mb_state == ST_HAND);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -119,7 +124,7 @@ module tq_cost_ctrl (
             cost_s2_release <= 1'b1;
             cost_s2_drop    <= 1'b1;
             mb_state        <= ST_RELEASE;
-          end else if (pre_s2_valid && !nbr_wb_busy) begin
+          end else if (cost_mb_start_next) begin
             cost_mb_start <= 1'b1;
             inter_seen    <= 1'b0;
             mb_abort      <= 1'b0;
@@ -192,17 +197,47 @@ module tq_cost_ctrl (
   end
 
   // Stage-2 cycle count
+  // The count is kept as two bytes with registered carry and saturation flags, so that no
+  // 16-bit carry or compare sits in front of the count flops.
+  localparam integer HALF_W = 8;
+  localparam [HALF_W-1:0] HALF_BEFORE_FULL = 8'hFE;
+
+  reg [HALF_W-1:0] perf_low_q;
+  reg [HALF_W-1:0] perf_high_q;
+  reg perf_low_full_q;
+  reg perf_high_full_q;
+  reg perf_saturated_q;
+
+  wire perf_counting = mb_state != ST_IDLE && mb_state != ST_PICK && mb_state != ST_WB &&
+      mb_state != ST_HAND && mb_state != ST_RELEASE && mb_state != ST_GAP;
+  wire perf_step = perf_counting && !perf_saturated_q;
+  wire perf_low_last = (perf_low_q == HALF_BEFORE_FULL);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cost_perf_cycles <= 16'd0;
+      perf_low_q       <= {HALF_W{1'b0}};
+      perf_high_q      <= {HALF_W{1'b0}};
+      perf_low_full_q  <= 1'b0;
+      perf_high_full_q <= 1'b0;
+      perf_saturated_q <= 1'b0;
     end else if (cost_mb_start) begin
-      cost_perf_cycles <= 16'd1;
-    end else if (mb_state != ST_IDLE && mb_state != ST_PICK && mb_state != ST_WB &&
-                 mb_state != ST_HAND && mb_state != ST_RELEASE && mb_state != ST_GAP &&
-                 cost_perf_cycles != 16'hFFFF) begin
-      cost_perf_cycles <= cost_perf_cycles + 16'd1;
+      perf_low_q       <= {{(HALF_W - 1) {1'b0}}, 1'b1};
+      perf_high_q      <= {HALF_W{1'b0}};
+      perf_low_full_q  <= 1'b0;
+      perf_high_full_q <= 1'b0;
+      perf_saturated_q <= 1'b0;
+    end else if (perf_step) begin
+      perf_low_q       <= perf_low_q + 8'd1;
+      perf_low_full_q  <= perf_low_last;
+      perf_saturated_q <= perf_low_last && perf_high_full_q;
+      if (perf_low_full_q) begin
+        perf_high_q      <= perf_high_q + 8'd1;
+        perf_high_full_q <= (perf_high_q == HALF_BEFORE_FULL);
+      end
     end
   end
+
+  assign cost_perf_cycles = {perf_high_q, perf_low_q};
 
   // ===========================================================================
   // Per-MB setup

@@ -16,9 +16,9 @@ module tq_nbr (
     output wire [1:0] nbr_fetch_done,
     output wire [2:0] nbr_s1_avail,
 
-    // Stage-2 context
-    input  wire         pre_s2_slot,
-    input  wire         cost_mb_start,
+    // Stage-2 context, slot and start of the next cycle
+    input  wire         pre_s2_slot_ws,
+    input  wire         cost_mb_start_next,
     output wire [  3:0] nbr_avail,
     output wire [127:0] nbr_top_y,
     output wire [ 31:0] nbr_topright_y,
@@ -200,6 +200,8 @@ module tq_nbr (
   reg [CI_W-1:0] wb_info_q;
 
   // Stage-2 MB
+  reg s2_slot_q;
+  reg mb_start_q;
   reg [TQ_MBX_W-1:0] s2_mbx_q;
   reg [ROW_TAG_W-1:0] s2_row_q;
 
@@ -503,6 +505,8 @@ module tq_nbr (
     if (!rst_n) begin
       wb_state_q       <= WB_IDLE;
       wb_x_q           <= 8'd0;
+      s2_slot_q        <= 1'b0;
+      mb_start_q       <= 1'b0;
       s2_mbx_q         <= 8'd0;
       s2_row_q         <= {ROW_TAG_W{1'b0}};
       left_tag_q       <= {POS_TAG_W{1'b0}};
@@ -511,9 +515,11 @@ module tq_nbr (
       corner_ok_q      <= 1'b0;
       corner_written_q <= 1'b0;
     end else begin
-      if (cost_mb_start) begin
-        s2_mbx_q <= slot_mbx_q[pre_s2_slot];
-        s2_row_q <= slot_row_q[pre_s2_slot];
+      s2_slot_q  <= pre_s2_slot_ws;
+      mb_start_q <= cost_mb_start_next;
+      if (mb_start_q) begin
+        s2_mbx_q <= slot_mbx_q[s2_slot_q];
+        s2_row_q <= slot_row_q[s2_slot_q];
       end
 
       case (wb_state_q)
@@ -569,51 +575,97 @@ module tq_nbr (
   // ---------------------------------------------------------------------------
   // Stage-2 context
   // ---------------------------------------------------------------------------
+  // The context is registered from the state and slot of the next cycle, so that every
+  // nbr_* output comes from a flop. Each next_* term repeats the update of its register.
   localparam integer CTX_W = 4 + 3 * LUMA_W + TR_W + 2 * CROW_W + 2 * DATA_W + TQ_KIND_W +
       TQ_MVP_W + CORNER_W;
 
-  wire [GEOM_W-1:0] live_geom = slot_geom_q[pre_s2_slot];
-  wire [ROW_TAG_W-1:0] live_above = slot_above_q[pre_s2_slot];
-  wire [POS_TAG_W-1:0] live_left = slot_left_q[pre_s2_slot];
+  wire sel = pre_s2_slot_ws;
+  wire s1_sel = pre_s1_start & (pre_s1_slot == sel);
+  wire rd_sel = (rd_slot_q == sel);
+  wire pic_clear_left = pic_start & (left_tag_q[POS_TAG_W-1] == parity);
+  wire pic_clear_corner = pic_start & (corner_tag_q[POS_TAG_W-1] == parity);
+
+  // Slot position
+  wire [GEOM_W-1:0] next_geom = s1_sel ? {avail_c, avail_d, avail_b, avail_a} : slot_geom_q[sel];
+  wire [ROW_TAG_W-1:0] next_above = s1_sel ? {parity, above_y} : slot_above_q[sel];
+  wire [POS_TAG_W-1:0] next_left = s1_sel ? {parity, pre_s1_mby, left_x} : slot_left_q[sel];
+
+  // Top, top-right and top-left buffers
+  wire next_top_ok = s1_sel ? 1'b0 :
+      (rd_top_q & rd_sel) ? rd_match : (top_ok_q[sel] | forward_b[sel]);
+  wire next_topright_ok = s1_sel ? 1'b0 :
+      (rd_topright_q & rd_sel) ? rd_match : (topright_ok_q[sel] | forward_c[sel]);
+  wire next_topleft_ok = s1_sel ? 1'b0 :
+      (rd_topleft_q & rd_sel) ? rd_match : (topleft_ok_q[sel] | forward_d[sel]);
+
+  wire [LUMA_W-1:0] next_top_y = forward_b[sel] ? wb_luma_q :
+      (rd_top_q & rd_sel) ? luma_rdata : top_y_q[sel];
+  wire [CHROMA_W-1:0] next_top_c = forward_b[sel] ? wb_chroma_q :
+      (rd_top_q & rd_sel) ? chroma_rdata : top_c_q[sel];
+  wire [DATA_W-1:0] next_top_info = forward_b[sel] ? wb_info_q[DATA_W-1:0] :
+      (rd_top_q & rd_sel) ? info_rdata[DATA_W-1:0] : top_info_q[sel];
+  wire [TR_W-1:0] next_tr_y = forward_c[sel] ? wb_luma_q[TR_W-1:0] :
+      (rd_topright_q & rd_sel) ? luma_rdata[TR_W-1:0] : tr_y_q[sel];
+  wire [TQ_KIND_W-1:0] next_tr_kind = forward_c[sel] ? wb_info_q[CI_KIND_LSB+:TQ_KIND_W] :
+      (rd_topright_q & rd_sel) ? info_rdata[CI_KIND_LSB+:TQ_KIND_W] : tr_kind_q[sel];
+  wire [TQ_MVP_W-1:0] next_tr_mv = forward_c[sel] ? wb_info_q[CI_MV_LSB+:TQ_MVP_W] :
+      (rd_topright_q & rd_sel) ? info_rdata[CI_MV_LSB+:TQ_MVP_W] : tr_mv_q[sel];
+  wire [CORNER_W-1:0] next_tl = forward_d[sel] ? wb_corner :
+      (rd_topleft_q & rd_sel) ? rd_corner : tl_q[sel];
+
+  // Left context
+  wire [LUMA_W-1:0] next_left_y = cost_wb_valid ? pool_wb_right_y : left_y_q;
+  wire [CROW_W-1:0] next_left_cb = cost_wb_valid ? pool_wb_right_cb : left_cb_q;
+  wire [CROW_W-1:0] next_left_cr = cost_wb_valid ? pool_wb_right_cr : left_cr_q;
+  wire [DATA_W-1:0] next_left_info = cost_wb_valid ? wb_right_info : left_info_q;
+  wire [POS_TAG_W-1:0] next_left_tag = cost_wb_valid ? {s2_row_q, s2_mbx_q} : left_tag_q;
+  wire next_left_ok = cost_wb_valid | (left_ok_q & ~pic_clear_left);
+
+  // Corner of the previous write-back
+  wire [CORNER_W-1:0] next_corner = wb_write ? rd_corner : corner_q;
+  wire [POS_TAG_W-1:0] next_corner_tag = wb_write ?
+      {info_rdata[CI_TAG_LSB+:ROW_TAG_W], wb_x_q} : corner_tag_q;
+  wire next_corner_ok = wb_write ? corner_written_q : (corner_ok_q & ~pic_clear_corner);
 
   // The corner comes from the previous write-back, or from the fetch when that MB never wrote
-  wire corner_hit = corner_ok_q & (corner_tag_q == {live_above, live_left[TQ_MBX_W-1:0]});
-  wire live_a = live_geom[TQ_AV_LEFT] & left_ok_q & (left_tag_q == live_left);
-  wire live_b = top_ok_q[pre_s2_slot];
-  wire live_c = topright_ok_q[pre_s2_slot];
-  wire live_d = live_geom[TQ_AV_TOPLEFT] & (corner_hit | topleft_ok_q[pre_s2_slot]);
-  wire [CORNER_W-1:0] live_corner = corner_hit ? corner_q : tl_q[pre_s2_slot];
+  wire corner_hit = next_corner_ok & (next_corner_tag == {next_above, next_left[TQ_MBX_W-1:0]});
+  wire live_a = next_geom[TQ_AV_LEFT] & next_left_ok & (next_left_tag == next_left);
+  wire live_b = next_top_ok;
+  wire live_c = next_topright_ok;
+  wire live_d = next_geom[TQ_AV_TOPLEFT] & (corner_hit | next_topleft_ok);
+  wire [CORNER_W-1:0] live_corner = corner_hit ? next_corner : next_tl;
 
   // Fields of unavailable neighbors read as zero
-  wire [CTX_W-1:0] ctx_live = {
+  wire [CTX_W-1:0] ctx_next = {
     live_c,
     live_d,
     live_b,
     live_a,
-    top_y_q[pre_s2_slot] & {LUMA_W{live_b}},
-    top_c_q[pre_s2_slot] & {CHROMA_W{live_b}},
-    top_info_q[pre_s2_slot] & {DATA_W{live_b}},
-    tr_y_q[pre_s2_slot] & {TR_W{live_c}},
-    tr_kind_q[pre_s2_slot] & {TQ_KIND_W{live_c}},
-    tr_mv_q[pre_s2_slot] & {TQ_MVP_W{live_c}},
-    left_y_q & {LUMA_W{live_a}},
-    left_cb_q & {CROW_W{live_a}},
-    left_cr_q & {CROW_W{live_a}},
-    left_info_q & {DATA_W{live_a}},
+    next_top_y & {LUMA_W{live_b}},
+    next_top_c & {CHROMA_W{live_b}},
+    next_top_info & {DATA_W{live_b}},
+    next_tr_y & {TR_W{live_c}},
+    next_tr_kind & {TQ_KIND_W{live_c}},
+    next_tr_mv & {TQ_MVP_W{live_c}},
+    next_left_y & {LUMA_W{live_a}},
+    next_left_cb & {CROW_W{live_a}},
+    next_left_cr & {CROW_W{live_a}},
+    next_left_info & {DATA_W{live_a}},
     live_corner & {CORNER_W{live_d}}
   };
 
-  reg [CTX_W-1:0] ctx_held_q;
+  reg [CTX_W-1:0] ctx_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctx_held_q <= {CTX_W{1'b0}};
-    end else if (cost_mb_start) begin
-      ctx_held_q <= ctx_live;
+      ctx_q <= {CTX_W{1'b0}};
+    end else if (cost_mb_start_next) begin
+      ctx_q <= ctx_next;
     end
   end
 
-  wire [ CTX_W-1:0] ctx = cost_mb_start ? ctx_live : ctx_held_q;
+  wire [ CTX_W-1:0] ctx = ctx_q;
 
   wire [LUMA_W-1:0] ctx_top_c;
   wire [DATA_W-1:0] ctx_top_info;

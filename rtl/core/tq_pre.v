@@ -21,12 +21,7 @@ module tq_pre (
     // Descriptor resolution
     input  wire        regs_dq_ready,
     output wire        pre_desc_valid,
-    output wire [ 2:0] pre_desc_stream,
-    output wire [ 3:0] pre_desc_tag,
-    output wire [ 7:0] pre_desc_mbx,
-    output wire [ 7:0] pre_desc_mby,
     output wire        pre_desc_slice,
-    output wire [ 6:0] pre_desc_qpd,
     input  wire        regs_rsp_valid,
     input  wire        regs_rsp_drop,
     input  wire [ 1:0] regs_rsp_qid,
@@ -63,7 +58,6 @@ module tq_pre (
     output wire         pre_s2_valid,
     output wire         pre_s2_slot,
     output wire         pre_s2_slot_ws,
-    output wire         pre_s2_slot_nbr,
     output wire [  1:0] pre_s2_qid,
     output wire [  2:0] pre_s2_ncand,
     output wire [  6:0] pre_s2_flags,
@@ -226,13 +220,10 @@ module tq_pre (
   wire [TQ_STREAM_W-1:0] mal_stream = cur_open ? cur_stream_q : desc_stream;
   wire [TQ_TAG_W-1:0] mal_tag = cur_open ? cur_tag_q : desc_tag;
 
+  // verilog_format: off
   assign pre_desc_valid  = desc_take;
-  assign pre_desc_stream = desc_stream;
-  assign pre_desc_tag    = desc_tag;
-  assign pre_desc_mbx    = desc_mbx;
-  assign pre_desc_mby    = desc_mby;
   assign pre_desc_slice  = s_src_tdata[TQ_SD_SLICE_BIT] | desc_origin;
-  assign pre_desc_qpd    = s_src_tdata[TQ_SD_QPD_LSB+:TQ_QPD_W];
+  // verilog_format: on
 
   // Resolution of the MB being filled
   wire resp_take = regs_rsp_valid & (src_state_q != SRC_DESC) & ~mb_resp_q;
@@ -323,25 +314,25 @@ module tq_pre (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      src_state_q     <= SRC_DESC;
-      beat_q          <= 6'd0;
-      mb_resp_q       <= 1'b0;
-      mb_drop_q       <= 1'b0;
-      mb_bad_q        <= 1'b0;
-      mb_started_q    <= 1'b0;
-      mb_abort_q      <= 1'b0;
-      mb_in_order_q   <= 1'b0;
-      mb_qid_q        <= 2'd0;
-      mb_stream_q     <= 3'd0;
-      mb_tag_q        <= 4'd0;
-      mb_x_q          <= 8'd0;
-      mb_y_q          <= 8'd0;
-      mb_slice_q      <= 1'b0;
-      mb_ptype_q      <= 1'b0;
-      s1_start_q      <= 1'b0;
-      s1_qid_q        <= 2'd0;
-      s1_width_q      <= 9'd0;
-      s1_height_q     <= 8'd0;
+      src_state_q   <= SRC_DESC;
+      beat_q        <= 6'd0;
+      mb_resp_q     <= 1'b0;
+      mb_drop_q     <= 1'b0;
+      mb_bad_q      <= 1'b0;
+      mb_started_q  <= 1'b0;
+      mb_abort_q    <= 1'b0;
+      mb_in_order_q <= 1'b0;
+      mb_qid_q      <= 2'd0;
+      mb_stream_q   <= 3'd0;
+      mb_tag_q      <= 4'd0;
+      mb_x_q        <= 8'd0;
+      mb_y_q        <= 8'd0;
+      mb_slice_q    <= 1'b0;
+      mb_ptype_q    <= 1'b0;
+      s1_start_q    <= 1'b0;
+      s1_qid_q      <= 2'd0;
+      s1_width_q    <= 9'd0;
+      s1_height_q   <= 8'd0;
     end else begin
       s1_start_q <= resp_keep;
 
@@ -352,19 +343,19 @@ module tq_pre (
             src_state_q <= s_src_tlast ? SRC_DESC : SRC_DISCARD;
           end
           if (desc_take) begin
-            src_state_q     <= s_src_tlast ? SRC_WAIT : SRC_PIX;
-            beat_q          <= 6'd0;
-            mb_resp_q       <= 1'b0;
-            mb_drop_q       <= 1'b0;
-            mb_bad_q        <= s_src_tlast | desc_bad;
-            mb_started_q    <= 1'b0;
-            mb_abort_q      <= 1'b0;
-            mb_in_order_q   <= ~desc_bad;
-            mb_stream_q     <= pre_desc_stream;
-            mb_tag_q        <= pre_desc_tag;
-            mb_x_q          <= desc_mbx;
-            mb_y_q          <= desc_mby;
-            mb_slice_q      <= pre_desc_slice;
+            src_state_q   <= s_src_tlast ? SRC_WAIT : SRC_PIX;
+            beat_q        <= 6'd0;
+            mb_resp_q     <= 1'b0;
+            mb_drop_q     <= 1'b0;
+            mb_bad_q      <= s_src_tlast | desc_bad;
+            mb_started_q  <= 1'b0;
+            mb_abort_q    <= 1'b0;
+            mb_in_order_q <= ~desc_bad;
+            mb_stream_q   <= desc_stream;
+            mb_tag_q      <= desc_tag;
+            mb_x_q        <= desc_mbx;
+            mb_y_q        <= desc_mby;
+            mb_slice_q    <= pre_desc_slice;
           end
         end
         SRC_PIX: begin
@@ -498,7 +489,6 @@ module tq_pre (
 
   assign pre_s2_slot = s2_ptr_q;
   assign pre_s2_slot_ws = s2_next;
-  assign pre_s2_slot_nbr = s2_ptr_q;
   assign pre_s2_valid = slot_filled_q[s2_ptr_q] & regs_ws_done[s2_ptr_q] &
       nbr_fetch_done[s2_ptr_q] & spp_done[s2_ptr_q];
   assign pre_s2_qid = slot_qid_q[s2_ptr_q];

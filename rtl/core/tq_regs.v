@@ -26,12 +26,12 @@ module tq_regs (
     // descriptor resolution
     output wire          regs_dq_ready,
     input  wire          pre_desc_valid,
-    input  wire [   2:0] pre_desc_stream,
-    input  wire [   3:0] pre_desc_tag,
-    input  wire [   7:0] pre_desc_mbx,
-    input  wire [   7:0] pre_desc_mby,
+    input  wire [   2:0] src_desc_stream,
+    input  wire [   3:0] src_desc_tag,
+    input  wire [   7:0] src_desc_mbx,
+    input  wire [   7:0] src_desc_mby,
     input  wire          pre_desc_slice,
-    input  wire [   6:0] pre_desc_qpd,
+    input  wire [   6:0] src_desc_qpd,
     output wire          regs_rsp_valid,
     output wire          regs_rsp_drop,
     output wire [   1:0] regs_rsp_qid,
@@ -353,8 +353,8 @@ module tq_regs (
   // Descriptor resolution
   // ---------------------------------------------------------------------------
   // (0,0) starts a picture, which takes a pending commit and samples ENABLE
-  wire [ 2:0] desc_stream = pre_desc_stream;
-  wire        desc_start = (pre_desc_mbx == 8'd0) && (pre_desc_mby == 8'd0);
+  wire [ 2:0] desc_stream = src_desc_stream;
+  wire        desc_start = (src_desc_mbx == 8'd0) && (src_desc_mby == 8'd0);
   wire        desc_take = desc_start && pending_q[desc_stream];
   wire        desc_bank_bit = active_bank_q[desc_stream] ^ desc_take;
   wire        desc_active = active_valid_q[desc_stream] || desc_take;
@@ -409,7 +409,7 @@ module tq_regs (
   );
 
   // QP of the MB, clipped to 0..51
-  wire [7:0] desc_qp_sum = {2'b00, res_qp} + {pre_desc_qpd[6], pre_desc_qpd};
+  wire [7:0] desc_qp_sum = {2'b00, res_qp} + {src_desc_qpd[6], src_desc_qpd};
   wire desc_qp_low = desc_qp_sum[7];
   wire desc_qp_high = !desc_qp_sum[7] && desc_qp_sum[6:0] > TQ_QP_MAX[6:0];
   wire [5:0] desc_qp = desc_qp_low ? 6'd0 : (desc_qp_high ? TQ_QP_MAX[5:0] : desc_qp_sum[5:0]);
@@ -441,9 +441,9 @@ module tq_regs (
       .rst_n        (rst_n),
       .alloc_valid  (alloc_valid),
       .alloc_stream (desc_stream),
-      .alloc_tag    (pre_desc_tag),
-      .alloc_mbx    (pre_desc_mbx),
-      .alloc_mby    (pre_desc_mby),
+      .alloc_tag    (src_desc_tag),
+      .alloc_mbx    (src_desc_mbx),
+      .alloc_mby    (src_desc_mby),
       .alloc_slice  (pre_desc_slice || desc_start),
       .alloc_bank   (desc_bank),
       .alloc_gen    (desc_gen),
@@ -547,7 +547,7 @@ module tq_regs (
         // picture start takes a pending commit and samples ENABLE
         if (start_vec[s]) begin
           enabled_q[s]   <= enable_q[s];
-          last_tag_q[s]  <= pre_desc_tag;
+          last_tag_q[s]  <= src_desc_tag;
           tag_valid_q[s] <= 1'b1;
         end
         if (start_vec[s] && pending_q[s]) begin
@@ -574,7 +574,7 @@ module tq_regs (
       .rst_n             (rst_n),
       .start_vec         (start_vec),
       .start_drop        (desc_drop),
-      .start_tag         (pre_desc_tag),
+      .start_tag         (src_desc_tag),
       .stream_gens       (stream_gens),
       .abort_write       (write_done && wr_abort_q),
       .abort_write_stream(wdata_q[ABORT_STREAM_LSB+:TQ_STREAM_W]),

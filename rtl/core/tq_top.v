@@ -128,6 +128,13 @@ module tq_top (
       .m_head_ready(src_tready && !out_mk_hold)
   );
 
+  // Descriptor fields for the register file
+  wire [TQ_STREAM_W-1:0] src_desc_stream = src_tdata[TQ_SD_STREAM_LSB+:TQ_STREAM_W];
+  wire [TQ_TAG_W-1:0] src_desc_tag = src_tdata[TQ_SD_TAG_LSB+:TQ_TAG_W];
+  wire [TQ_MBX_W-1:0] src_desc_mbx = src_tdata[TQ_SD_MBX_LSB+:TQ_MBX_W];
+  wire [TQ_MBY_W-1:0] src_desc_mby = src_tdata[TQ_SD_MBY_LSB+:TQ_MBY_W];
+  wire [TQ_QPD_W-1:0] src_desc_qpd = src_tdata[TQ_SD_QPD_LSB+:TQ_QPD_W];
+
   tq_axis_skid #(
       .WIDTH    (TQ_CAND_W),
       .HEAD_GATE(0)
@@ -191,12 +198,7 @@ module tq_top (
   wire [TQ_TAG_W-1:0] regs_abort_tag;
   wire [TQ_GEN_W-1:0] regs_abort_gen;
   wire pre_desc_valid;
-  wire [TQ_STREAM_W-1:0] pre_desc_stream;
-  wire [TQ_TAG_W-1:0] pre_desc_tag;
-  wire [TQ_MBX_W-1:0] pre_desc_mbx;
-  wire [TQ_MBX_W-1:0] pre_desc_mby;
   wire pre_desc_slice;
-  wire [TQ_QPD_W-1:0] pre_desc_qpd;
   wire pre_dq_drop;
   wire [QID_W-1:0] pre_dq_qid;
   wire pre_s1_start;
@@ -210,7 +212,6 @@ module tq_top (
   wire pre_s2_valid;
   wire pre_s2_slot;
   wire pre_s2_slot_ws;
-  wire pre_s2_slot_nbr;
   wire [QID_W-1:0] pre_s2_qid;
   wire [2:0] pre_s2_ncand;
   wire [TQ_FLAG_W-1:0] pre_s2_flags;
@@ -280,6 +281,7 @@ module tq_top (
   wire [16 * TQ_MVP_W-1:0] cost_wb_mv;
   wire [TQ_KIND_W-1:0] cost_wb_kind;
   wire cost_mb_start;
+  wire cost_mb_start_next;
   wire cost_ipl_valid;
   wire cost_ipl_i16;
   wire [3:0] cost_ipl_mode;
@@ -426,12 +428,12 @@ module tq_top (
       .pslverr             (pslverr),
       .regs_dq_ready       (regs_dq_ready),
       .pre_desc_valid      (pre_desc_valid),
-      .pre_desc_stream     (pre_desc_stream),
-      .pre_desc_tag        (pre_desc_tag),
-      .pre_desc_mbx        (pre_desc_mbx),
-      .pre_desc_mby        (pre_desc_mby),
+      .src_desc_stream     (src_desc_stream),
+      .src_desc_tag        (src_desc_tag),
+      .src_desc_mbx        (src_desc_mbx),
+      .src_desc_mby        (src_desc_mby),
       .pre_desc_slice      (pre_desc_slice),
-      .pre_desc_qpd        (pre_desc_qpd),
+      .src_desc_qpd        (src_desc_qpd),
       .regs_rsp_valid      (regs_rsp_valid),
       .regs_rsp_drop       (regs_rsp_drop),
       .regs_rsp_qid        (regs_rsp_qid),
@@ -510,12 +512,7 @@ module tq_top (
       .s_cand_tlast        (cand_tlast),
       .regs_dq_ready       (regs_dq_ready),
       .pre_desc_valid      (pre_desc_valid),
-      .pre_desc_stream     (pre_desc_stream),
-      .pre_desc_tag        (pre_desc_tag),
-      .pre_desc_mbx        (pre_desc_mbx),
-      .pre_desc_mby        (pre_desc_mby),
       .pre_desc_slice      (pre_desc_slice),
-      .pre_desc_qpd        (pre_desc_qpd),
       .regs_rsp_valid      (regs_rsp_valid),
       .regs_rsp_drop       (regs_rsp_drop),
       .regs_rsp_qid        (regs_rsp_qid),
@@ -548,7 +545,6 @@ module tq_top (
       .pre_s2_valid        (pre_s2_valid),
       .pre_s2_slot         (pre_s2_slot),
       .pre_s2_slot_ws      (pre_s2_slot_ws),
-      .pre_s2_slot_nbr     (pre_s2_slot_nbr),
       .pre_s2_qid          (pre_s2_qid),
       .pre_s2_ncand        (pre_s2_ncand),
       .pre_s2_flags        (pre_s2_flags),
@@ -581,59 +577,59 @@ module tq_top (
   // Neighbor context
   // ---------------------------------------------------------------------------
   tq_nbr u_nbr (
-      .clk              (clk),
-      .rst_n            (rst_sync_n),
-      .pre_s1_start     (pre_s1_start),
-      .pre_s1_slot      (pre_s1_slot),
-      .pre_s1_mbx       (pre_s1_mbx),
-      .pre_s1_mby       (pre_s1_mby),
-      .pre_s1_slice     (pre_s1_slice),
-      .pre_s1_width     (pre_s1_width),
-      .nbr_fetch_done   (nbr_fetch_done),
-      .nbr_s1_avail     (nbr_s1_avail),
-      .pre_s2_slot      (pre_s2_slot_nbr),
-      .cost_mb_start    (cost_mb_start),
-      .nbr_avail        (nbr_avail),
-      .nbr_top_y        (nbr_top_y),
-      .nbr_topright_y   (nbr_topright_y),
-      .nbr_topleft_y    (nbr_topleft_y),
-      .nbr_left_y       (nbr_left_y),
-      .nbr_top_cb       (nbr_top_cb),
-      .nbr_top_cr       (nbr_top_cr),
-      .nbr_left_cb      (nbr_left_cb),
-      .nbr_left_cr      (nbr_left_cr),
-      .nbr_topleft_cb   (nbr_topleft_cb),
-      .nbr_topleft_cr   (nbr_topleft_cr),
-      .nbr_top_kind     (nbr_top_kind),
-      .nbr_left_kind    (nbr_left_kind),
-      .nbr_topright_kind(nbr_topright_kind),
-      .nbr_topleft_kind (nbr_topleft_kind),
-      .nbr_top_i4mode   (nbr_top_i4mode),
-      .nbr_left_i4mode  (nbr_left_i4mode),
-      .nbr_top_nz       (nbr_top_nz),
-      .nbr_left_nz      (nbr_left_nz),
-      .nbr_top_nz_cb    (nbr_top_nz_cb),
-      .nbr_top_nz_cr    (nbr_top_nz_cr),
-      .nbr_left_nz_cb   (nbr_left_nz_cb),
-      .nbr_left_nz_cr   (nbr_left_nz_cr),
-      .nbr_top_mv       (nbr_top_mv),
-      .nbr_left_mv      (nbr_left_mv),
-      .nbr_topright_mv  (nbr_topright_mv),
-      .nbr_topleft_mv   (nbr_topleft_mv),
-      .cost_wb_valid    (cost_wb_valid),
-      .nbr_wb_busy      (nbr_wb_busy),
-      .pool_wb_bottom_y (pool_wb_bottom_y),
-      .pool_wb_right_y  (pool_wb_right_y),
-      .pool_wb_bottom_cb(pool_wb_bottom_cb),
-      .pool_wb_bottom_cr(pool_wb_bottom_cr),
-      .pool_wb_right_cb (pool_wb_right_cb),
-      .pool_wb_right_cr (pool_wb_right_cr),
-      .cost_wb_i4mode   (cost_wb_i4mode),
-      .cost_wb_nz       (cost_wb_nz),
-      .cost_wb_nz_cb    (cost_wb_nz_cb),
-      .cost_wb_nz_cr    (cost_wb_nz_cr),
-      .cost_wb_mv       (cost_wb_mv),
-      .cost_wb_kind     (cost_wb_kind)
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .pre_s1_start      (pre_s1_start),
+      .pre_s1_slot       (pre_s1_slot),
+      .pre_s1_mbx        (pre_s1_mbx),
+      .pre_s1_mby        (pre_s1_mby),
+      .pre_s1_slice      (pre_s1_slice),
+      .pre_s1_width      (pre_s1_width),
+      .nbr_fetch_done    (nbr_fetch_done),
+      .nbr_s1_avail      (nbr_s1_avail),
+      .pre_s2_slot_ws    (pre_s2_slot_ws),
+      .cost_mb_start_next(cost_mb_start_next),
+      .nbr_avail         (nbr_avail),
+      .nbr_top_y         (nbr_top_y),
+      .nbr_topright_y    (nbr_topright_y),
+      .nbr_topleft_y     (nbr_topleft_y),
+      .nbr_left_y        (nbr_left_y),
+      .nbr_top_cb        (nbr_top_cb),
+      .nbr_top_cr        (nbr_top_cr),
+      .nbr_left_cb       (nbr_left_cb),
+      .nbr_left_cr       (nbr_left_cr),
+      .nbr_topleft_cb    (nbr_topleft_cb),
+      .nbr_topleft_cr    (nbr_topleft_cr),
+      .nbr_top_kind      (nbr_top_kind),
+      .nbr_left_kind     (nbr_left_kind),
+      .nbr_topright_kind (nbr_topright_kind),
+      .nbr_topleft_kind  (nbr_topleft_kind),
+      .nbr_top_i4mode    (nbr_top_i4mode),
+      .nbr_left_i4mode   (nbr_left_i4mode),
+      .nbr_top_nz        (nbr_top_nz),
+      .nbr_left_nz       (nbr_left_nz),
+      .nbr_top_nz_cb     (nbr_top_nz_cb),
+      .nbr_top_nz_cr     (nbr_top_nz_cr),
+      .nbr_left_nz_cb    (nbr_left_nz_cb),
+      .nbr_left_nz_cr    (nbr_left_nz_cr),
+      .nbr_top_mv        (nbr_top_mv),
+      .nbr_left_mv       (nbr_left_mv),
+      .nbr_topright_mv   (nbr_topright_mv),
+      .nbr_topleft_mv    (nbr_topleft_mv),
+      .cost_wb_valid     (cost_wb_valid),
+      .nbr_wb_busy       (nbr_wb_busy),
+      .pool_wb_bottom_y  (pool_wb_bottom_y),
+      .pool_wb_right_y   (pool_wb_right_y),
+      .pool_wb_bottom_cb (pool_wb_bottom_cb),
+      .pool_wb_bottom_cr (pool_wb_bottom_cr),
+      .pool_wb_right_cb  (pool_wb_right_cb),
+      .pool_wb_right_cr  (pool_wb_right_cr),
+      .cost_wb_i4mode    (cost_wb_i4mode),
+      .cost_wb_nz        (cost_wb_nz),
+      .cost_wb_nz_cb     (cost_wb_nz_cb),
+      .cost_wb_nz_cr     (cost_wb_nz_cr),
+      .cost_wb_mv        (cost_wb_mv),
+      .cost_wb_kind      (cost_wb_kind)
   );
 
   // ---------------------------------------------------------------------------
@@ -732,6 +728,7 @@ module tq_top (
       .cost_wb_mv        (cost_wb_mv),
       .cost_wb_kind      (cost_wb_kind),
       .cost_mb_start     (cost_mb_start),
+      .cost_mb_start_next(cost_mb_start_next),
       .ipred_ready       (ipred_ready),
       .cost_ipl_valid    (cost_ipl_valid),
       .cost_ipl_i16      (cost_ipl_i16),

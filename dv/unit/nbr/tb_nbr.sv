@@ -164,8 +164,8 @@ module tb_nbr;
   logic [  8:0] pre_s1_width = '0;
   logic [  1:0] nbr_fetch_done;
   logic [  2:0] nbr_s1_avail;
-  logic         pre_s2_slot = 1'b0;
-  logic         cost_mb_start = 1'b0;
+  logic         pre_s2_slot_ws = 1'b0;
+  logic         cost_mb_start_next = 1'b0;
   logic [  3:0] nbr_avail;
   logic [127:0] nbr_top_y;
   logic [ 31:0] nbr_topright_y;
@@ -422,14 +422,16 @@ module tb_nbr;
       while (fetched <= n || nbr_wb_busy) @(negedge clk);
       slot = slot_of[n];
       repeat ($urandom_range(0, 2)) @(negedge clk);
-      pre_s2_slot   = slot[0];
-      cost_mb_start = 1'b1;
-      #1;
+      // Slot and start are given one cycle ahead, and the context shows in the start cycle
+      pre_s2_slot_ws     = slot[0];
+      cost_mb_start_next = 1'b1;
+      @(negedge clk);
+      cost_mb_start_next = 1'b0;
+      pre_s2_slot_ws     = 1'($urandom());
       check_context(m);
       held = context_now();
       @(negedge clk);
-      cost_mb_start = 1'b0;
-      pre_s2_slot   = 1'($urandom());
+      if (context_now() !== held) fail($sformatf("MB %0d context changed after the start", n));
 
       // Decision time, with the context held
       repeat (m.hold) begin
@@ -474,7 +476,7 @@ module tb_nbr;
 
   // Corners taken from the fetch, because the MB before never wrote back
   always @(posedge clk) begin
-    if (cost_mb_start && nbr_avail[2] && !dut.corner_hit) corner_from_fetch++;
+    if (cost_mb_start_next && dut.live_d && !dut.corner_hit) corner_from_fetch++;
     if (|dut.forward_b) forwards[0]++;
     if (|dut.forward_c) forwards[1]++;
     if (|dut.forward_d) forwards[2]++;
@@ -540,7 +542,7 @@ module tb_nbr;
     #1;
     rst_n = 1'b0;
     pre_s1_start = 1'b0;
-    cost_mb_start = 1'b0;
+    cost_mb_start_next = 1'b0;
     cost_wb_valid = 1'b0;
     #1;
     if (nbr_fetch_done !== 2'b00 || nbr_wb_busy !== 1'b0 || nbr_avail !== 4'd0) begin

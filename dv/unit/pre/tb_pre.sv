@@ -286,12 +286,7 @@ module tb_pre;
   logic         s_cand_tlast = 1'b0;
   logic         regs_dq_ready;
   logic         pre_desc_valid;
-  logic [  2:0] pre_desc_stream;
-  logic [  3:0] pre_desc_tag;
-  logic [  7:0] pre_desc_mbx;
-  logic [  7:0] pre_desc_mby;
   logic         pre_desc_slice;
-  logic [  6:0] pre_desc_qpd;
   logic         regs_rsp_valid = 1'b0;
   logic         regs_rsp_drop = 1'b0;
   logic [  1:0] regs_rsp_qid = '0;
@@ -315,7 +310,6 @@ module tb_pre;
   logic         pre_s2_valid;
   logic         pre_s2_slot;
   logic         pre_s2_slot_ws;
-  logic         pre_s2_slot_nbr;
   logic [  1:0] pre_s2_qid;
   logic [  2:0] pre_s2_ncand;
   logic [  6:0] pre_s2_flags;
@@ -388,24 +382,21 @@ module tb_pre;
     room <= ($urandom_range(0, 99) < 85);
     regs_rsp_valid <= pre_desc_valid;
     if (pre_desc_valid && desc_seen >= model.mbs.size()) begin
-      fail($sformatf("descriptor of stream %0d tag %0d (%0d,%0d) beyond the expected ones",
-                     pre_desc_stream, pre_desc_tag, pre_desc_mbx, pre_desc_mby));
+      fail($sformatf("descriptor %0d beyond the expected ones", desc_seen));
       desc_seen++;
     end else if (pre_desc_valid) begin
       automatic pre_mb m = model.mbs[desc_seen];
-      automatic int s = pre_desc_stream;
+      automatic int s = m.stream;
       desc_seen++;
-      if (pre_desc_stream != m.stream || pre_desc_tag != m.tag || pre_desc_mbx != m.x ||
-          pre_desc_mby != m.y || pre_desc_qpd != 7'(m.qpd) ||
-          pre_desc_slice != (m.slice || (m.x == 0 && m.y == 0))) begin
-        fail($sformatf("MB %0d descriptor fields", m.n));
+      if (pre_desc_slice != (m.slice || (m.x == 0 && m.y == 0))) begin
+        fail($sformatf("MB %0d descriptor slice start", m.n));
       end
       regs_rsp_drop   <= model.disabled[s];
       regs_rsp_width  <= 9'(model.width[s]);
       regs_rsp_height <= 8'(model.height[s]);
       regs_rsp_ptype  <= model.ptype[s];
-      if (pre_desc_mbx == 0 && pre_desc_mby == 0) begin
-        regs_last_tag[4*s+:4] <= pre_desc_tag;
+      if (m.x == 0 && m.y == 0) begin
+        regs_last_tag[4*s+:4] <= 4'(m.tag);
         regs_tag_valid[s]     <= 1'b1;
       end
       if (!model.disabled[s]) begin

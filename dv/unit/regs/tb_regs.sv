@@ -75,12 +75,12 @@ module tb_regs;
   logic          pslverr;
   logic          regs_dq_ready;
   logic          pre_desc_valid = 1'b0;
-  logic [   2:0] pre_desc_stream = '0;
-  logic [   3:0] pre_desc_tag = '0;
-  logic [   7:0] pre_desc_mbx = '0;
-  logic [   7:0] pre_desc_mby = '0;
+  logic [   2:0] src_desc_stream = '0;
+  logic [   3:0] src_desc_tag = '0;
+  logic [   7:0] src_desc_mbx = '0;
+  logic [   7:0] src_desc_mby = '0;
   logic          pre_desc_slice = 1'b0;
-  logic [   6:0] pre_desc_qpd = '0;
+  logic [   6:0] src_desc_qpd = '0;
   logic          regs_rsp_valid;
   logic          regs_rsp_drop;
   logic [   1:0] regs_rsp_qid;
@@ -212,12 +212,12 @@ module tb_regs;
   task automatic drive_desc(bit [2:0] stream, bit [3:0] tag, bit [7:0] mbx, bit [7:0] mby,
                             bit slice, bit [6:0] qpd);
     pre_desc_valid  <= 1'b1;
-    pre_desc_stream <= stream;
-    pre_desc_tag    <= tag;
-    pre_desc_mbx    <= mbx;
-    pre_desc_mby    <= mby;
+    src_desc_stream <= stream;
+    src_desc_tag    <= tag;
+    src_desc_mbx    <= mbx;
+    src_desc_mby    <= mby;
     pre_desc_slice  <= slice;
-    pre_desc_qpd    <= qpd;
+    src_desc_qpd    <= qpd;
   endtask
 
   task automatic take_rsp();
