@@ -41,6 +41,9 @@ module tq_tqr_dc (
   localparam integer ROUND_W = 24;  // 2R << 15
   localparam integer IR_W = 18;  // inverse, first pass
   localparam integer IC_W = 20;  // inverse, second pass
+  localparam integer ICOL_ROWS = 5;  // four terms and the +1s of the negated ones
+  localparam integer ICOL_LEVELS = 3;  // 5 rows to 2
+  localparam integer ICOL_ADD_LEVELS = 5;  // covers 20 bits
   localparam integer G_W = 17;  // luma clipped, chroma |g| <= 65280
   localparam integer P_W = 33;  // rounded g x LS, signed
   localparam integer TOP_W = 21;  // P'[32:12], all equal when P' fits at exponent 9
@@ -402,15 +405,49 @@ module tq_tqr_dc (
   reg  [ N*G_W-1:0] g_p10;
   wire [N*IC_W-1:0] ic;
 
-  tq_transform_pass #(
-      .IN_W   (IR_W),
-      .OUT_W  (IC_W),
-      .KIND   (TQ_XF_HADAMARD),
-      .COLUMNS(1)
-  ) u_icol (
-      .x(ir_p9),
-      .y(ic)
-  );
+  // The column pass adds four terms in carry-save form and then in one prefix adder, because
+  // two chained adds ahead of the clip do not fit the stage.
+  generate
+    for (i = 0; i < N; i = i + 1) begin : g_icol
+      localparam integer COL = i % 4;
+      localparam integer ROW = i / 4;
+      localparam [3:0] NEG = (ROW == 0) ? 4'b0000 : (ROW == 1) ? 4'b1100 :
+          (ROW == 2) ? 4'b0110 : 4'b1010;
+      localparam [IC_W-1:0] ONES = (ROW == 0) ? 20'd0 : 20'd2;
+      wire [ICOL_ROWS*IC_W-1:0] terms;
+      wire [IC_W-1:0] col_sum;
+      wire [IC_W-1:0] col_carry;
+
+      for (j = 0; j < 4; j = j + 1) begin : g_term
+        wire [IR_W-1:0] lane = ir_p9[(COL+4*j)*IR_W+:IR_W];
+        wire [IC_W-1:0] wide = {{(IC_W - IR_W) {lane[IR_W-1]}}, lane};
+
+        assign terms[j*IC_W+:IC_W] = NEG[j] ? ~wide : wide;
+      end
+
+      // the +1 of each negated term
+      assign terms[4*IC_W+:IC_W] = ONES;
+
+      tq_csa_tree #(
+          .ROWS  (ICOL_ROWS),
+          .WIDTH (IC_W),
+          .LEVELS(ICOL_LEVELS)
+      ) u_csa (
+          .rows (terms),
+          .sum  (col_sum),
+          .carry(col_carry)
+      );
+
+      tq_add_prefix #(
+          .WIDTH (IC_W),
+          .LEVELS(ICOL_ADD_LEVELS)
+      ) u_add (
+          .a  (col_sum),
+          .b  (col_carry),
+          .sum(ic[i*IC_W+:IC_W])
+      );
+    end
+  endgenerate
 
   generate
     for (i = 0; i < N; i = i + 1) begin : g_gclip
