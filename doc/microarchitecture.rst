@@ -749,7 +749,13 @@ tq_cost, loaded beside the issue registers with the block index already
 converted to luma4x4BlkIdx. The predictor thus sees a registered position,
 and the issue registers drive only the source buffer and the TQR input stage.
 
-Three places keep a carry chain apart from the logic around it. The range
+The stage-2 context of tq_nbr (Section 3) is one register, loaded from the
+slot of the next cycle. The slot pointer of tq_pre therefore ends at that
+register, and every ``nbr_*`` output leaves a flop. The stage-1 abort request
+is compared with the open pictures of every stream at once in tq_regs_pic, so
+its stream select does not come before the tag compare.
+
+Four places keep a carry chain apart from the logic around it. The range
 check of the dequantized coefficient (TQR stage 7) is made on the carry-save
 pair in parallel with the add. For each qdiv it tests the bits from 19 - qdiv
 up for all zeros and for all ones, and the sum bit at the bottom of that range
@@ -759,6 +765,8 @@ and the clip selects -src or 255 - src in its place, so the SSD squares a
 registered difference. tq_cost reads the source block from the buffer in
 issue stage 1 and registers it for the TQR and SATD inputs. The buffer's
 stage-2 slot changes only between MBs, so the early read sees the same MB.
+The second inverse Hadamard pass of the DC path adds its four terms per lane
+in carry-save form and then in one prefix adder, ahead of the luma clip.
 
 Every lambda-rate product has a stage that holds the multiplier alone, as
 the quantizer multiply does. It starts at two flops, the rate and a copy of
