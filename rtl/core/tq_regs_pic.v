@@ -92,23 +92,9 @@ module tq_regs_pic (
   wire abort_internal = pre_abort_valid && !abort_write;
   wire [TQ_STREAM_W-1:0] abort_stream = abort_write ? abort_write_stream : pre_abort_stream;
   wire [TQ_TAG_W-1:0] abort_tag = abort_write ? abort_write_tag : pre_abort_tag;
-  wire abort_request = abort_write || abort_internal;
-
-  // The tag of every stream is compared at once, to keep the stream select of the request
-  // off the open-picture registers.
-  reg [TQ_STREAMS-1:0] hit_cur;
-  reg [TQ_STREAMS-1:0] hit_prev;
-
-  always @(*) begin
-    for (s = 0; s < TQ_STREAMS; s = s + 1) begin
-      hit_cur[s]  = abort_stream == s[2:0] && cur_open_q[s] && cur_tag_q[s] == abort_tag;
-      hit_prev[s] = abort_stream == s[2:0] && prev_open_q[s] && prev_tag_q[s] == abort_tag;
-    end
-  end
-
-  wire abort_cur = |hit_cur;
-  wire abort_prev = |hit_prev;
-  wire abort_accept = abort_request && (abort_cur || abort_prev);
+  wire abort_cur = cur_open_q[abort_stream] && cur_tag_q[abort_stream] == abort_tag;
+  wire abort_prev = prev_open_q[abort_stream] && prev_tag_q[abort_stream] == abort_tag;
+  wire abort_accept = (abort_write || abort_internal) && (abort_cur || abort_prev);
 
   assign abort_ignored  = abort_write && !(abort_cur || abort_prev);
   assign regs_abort_ack = abort_internal;
@@ -128,8 +114,9 @@ module tq_regs_pic (
           drop_tag == prev_tag_q[s];
       retire_prev = out_dq_retire && retire_last && retire_stream == s[2:0] && prev_open_q[s] &&
           retire_tag == prev_tag_q[s];
-      close_prev[s] = drop_prev || retire_prev || (abort_request && hit_prev[s]);
-      close_cur[s] = (abort_request && hit_cur[s]) ||
+      close_prev[s] = drop_prev || retire_prev ||
+          (abort_accept && abort_stream == s[2:0] && abort_prev);
+      close_cur[s] = (abort_accept && abort_stream == s[2:0] && abort_cur) ||
           (!drop_prev && pre_dq_drop && drop_last && drop_stream == s[2:0] &&
            drop_tag == cur_tag_q[s]) ||
           (!retire_prev && out_dq_retire && retire_last && retire_stream == s[2:0] &&
