@@ -751,9 +751,7 @@ and the issue registers drive only the source buffer and the TQR input stage.
 
 The stage-2 context of tq_nbr (Section 3) is one register, loaded from the
 slot of the next cycle. The slot pointer of tq_pre therefore ends at that
-register, and every ``nbr_*`` output leaves a flop. The stage-1 abort request
-is compared with the open pictures of every stream at once in tq_regs_pic, so
-its stream select does not come before the tag compare.
+register, and every ``nbr_*`` output leaves a flop.
 
 Four places keep a carry chain apart from the logic around it. The range
 check of the dequantized coefficient (TQR stage 7) is made on the carry-save
