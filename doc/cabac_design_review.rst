@@ -2,9 +2,9 @@
 .. cabac_design_review.rst : review findings of the coder and their tests
 .. ============================================================================
 
-===========================
+============================
 Tambaqui CABAC Design Review
-===========================
+============================
 
 1 Method
 ========

@@ -826,13 +826,15 @@ Buffer take after an abort   tq_pre, tq_cost, tq_inter,      15, 15, 40, 30
 Chroma and inter buffer      tq_pool, tq_inter, tq_pool      20, 50, 30
 take
 Source buffer read           tq_inter, tq_pre, tq_inter      20, 45, 35
+Stage-1 availability         tq_pre, tq_nbr, tq_pre          20, 45, 35
 Stage-2 slot, release        tq_cost, tq_pre, tq_regs        20, 45, 35
-Stage-2 valid                tq_nbr or tq_regs, tq_pre,      20, 45, 35
-                             tq_cost
+Stage-2 valid and start      tq_nbr or tq_regs, tq_pre,      20, 25, 25, 30
+                             tq_cost, tq_nbr
 Descriptor queue, drop       tq_cost or tq_regs, tq_pre,     20, 45, 35
                              tq_regs
-Descriptor accept, source    tq_regs or tq_out, tq_pre,      20, 45, 35
-ready                        tq_regs or input buffer
+Descriptor accept, source    input buffer, tq_regs or        20, 45, 35
+ready                        tq_out, tq_pre, tq_regs or
+                             input buffer
 Stage-1 abort                tq_regs, tq_pre, tq_regs,       20, 35, 20, 25
                              tq_pre
 ============================ =============================== ======================
@@ -858,24 +860,32 @@ tq_cost   pool_la_valid, pool_la_id                            20     ..
 tq_cost   pre_s2_abort                                         15     ..
 tq_cost   cost_la_take                                         ..     35
 tq_cost   cost_mb_abort                                        ..     70
-tq_cost   pre_s2_valid                                         65     ..
+tq_cost   pre_s2_valid                                         45     ..
+tq_cost   cost_mb_start_next                                   ..     30
 tq_inter  pool_lb_*, pool_cb_*                                 20     ..
 tq_inter  cost_mb_abort                                        30     ..
 tq_inter  inter_lb_take, inter_cb_take                         ..     30
 tq_inter  inter_src_blk                                        ..     80
 tq_inter  pre_src_x                                            65     ..
 tq_nbr    pool_wb_*, pre_s2_slot_ws                            65     ..
-tq_nbr    nbr_fetch_done                                       ..     80
+tq_nbr    nbr_fetch_done, nbr_wb_busy                          ..     80
+tq_nbr    cost_mb_start_next                                   70     ..
+tq_nbr    pre_s1_*                                             20     ..
+tq_nbr    nbr_s1_avail                                         ..     35
 tq_regs   regs_ws_done, regs_dq_ready, regs_abort_*            ..     80
-tq_regs   pre_s2_slot, pre_dq_qid, pre_dq_drop, pre_desc_valid 65     ..
+tq_regs   pre_s2_slot, pre_dq_*, pre_desc_valid,               65     ..
+          pre_desc_slice
 tq_regs   pre_abort_valid                                      55     ..
 tq_regs   regs_abort_ack                                       ..     25
 tq_pre    pre_s2_abort                                         ..     85
+tq_pre    pre_s1_*                                             ..     80
 tq_pre    inter_src_blk, cost_s2_release, cost_s2_drop,        20     ..
           nbr_fetch_done, regs_ws_done, regs_dq_ready,
-          regs_abort_*, out_mk_hold
-tq_pre    pre_src_x, pre_s2_slot_ws, pre_s2_valid, pre_dq_*,   ..     35
-          pre_desc_valid, s_src_tready
+          regs_abort_*, out_mk_hold, s_src_*
+tq_pre    pre_src_x, pre_s2_slot_ws, pre_dq_*, pre_desc_valid, ..     35
+          pre_desc_slice, s_src_tready
+tq_pre    pre_s2_valid                                         ..     55
+tq_pre    nbr_s1_avail                                         65     ..
 tq_pre    pre_abort_valid                                      ..     45
 tq_pre    regs_abort_ack                                       75     ..
 ========= ==================================================== ====== =========

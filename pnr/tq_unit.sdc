@@ -66,7 +66,8 @@ set budgets {
     in  {0.15 {pre_s2_abort}}
     out {0.35 {cost_la_take}}
     out {0.70 {cost_mb_abort}}
-    in  {0.65 {pre_s2_valid}}
+    in  {0.45 {pre_s2_valid}}
+    out {0.30 {cost_mb_start_next}}
   }
   tq_inter {
     in  {0.20 {pool_lb_valid pool_lb_id pool_cb_valid pool_cb_id}}
@@ -77,20 +78,27 @@ set budgets {
   }
   tq_nbr {
     in  {0.65 {pool_wb_* pre_s2_slot_ws}}
-    out {0.80 {nbr_fetch_done}}
+    out {0.80 {nbr_fetch_done nbr_wb_busy}}
+    in  {0.70 {cost_mb_start_next}}
+    in  {0.20 {pre_s1_*}}
+    out {0.35 {nbr_s1_avail}}
   }
   tq_regs {
     out {0.80 {regs_ws_done regs_dq_ready regs_abort_valid regs_abort_stream regs_abort_tag}}
-    in  {0.65 {pre_s2_slot pre_dq_qid pre_dq_drop pre_desc_valid}}
+    in  {0.65 {pre_s2_slot pre_dq_qid pre_dq_drop pre_desc_valid pre_desc_slice}}
     in  {0.55 {pre_abort_valid}}
     out {0.25 {regs_abort_ack}}
   }
   tq_pre {
     out {0.85 {pre_s2_abort}}
+    out {0.80 {pre_s1_*}}
     in  {0.20 {inter_src_blk cost_s2_release cost_s2_drop nbr_fetch_done regs_ws_done
-               regs_dq_ready regs_abort_valid regs_abort_stream regs_abort_tag out_mk_hold}}
-    out {0.35 {pre_src_x pre_s2_slot_ws pre_s2_valid pre_dq_qid pre_dq_drop pre_desc_valid
+               regs_dq_ready regs_abort_valid regs_abort_stream regs_abort_tag out_mk_hold
+               s_src_tdata s_src_tvalid s_src_tlast}}
+    out {0.35 {pre_src_x pre_s2_slot_ws pre_dq_qid pre_dq_drop pre_desc_valid pre_desc_slice
                s_src_tready}}
+    out {0.55 {pre_s2_valid}}
+    in  {0.65 {nbr_s1_avail}}
     out {0.45 {pre_abort_valid}}
     in  {0.75 {regs_abort_ack}}
   }
