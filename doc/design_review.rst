@@ -240,3 +240,77 @@ Table 5. Review of the four-lane table RAM.
      - medium
      - Such switches are not measured, and an MB dropped in stage 2 pulses ``cost_s2_release`` as it leaves (microarchitecture chapter, Section 4.10)
      - ``switch``, ``switch_policy``
+
+The changes of this release that touch the architecture (the budget rule
+between units of microarchitecture Section 5.1, the registered stage-2 views
+of the working set and the neighbor context, the write-back route from
+tq_pool to tq_nbr, and the rules for misplaced MBs and ``CAND_MISSING``)
+were reviewed after they were written into the specification, by a reviewer
+who read only the requirements and the specification. Table 6 lists the
+findings. Rows 29 to 32 were fixed in the specification and the constraint
+file. The reviewer worked rows 33 and 34 from the specification text, and a
+reading of the RTL ports (every output traced back to flops or inputs) showed
+that the RTL has no such path or race. Rows 35 to 38 are open and stand in the
+README's known issues.
+
+Table 6. Review of this release's changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 29
+     - The stage-2 slot path reaches tq_regs on ``pre_s2_slot_ws``, which Table 17 seemed to leave at the default input share, so the path would add up to 130% of the period
+     - medium
+     - Table 17 states that ports carry the unit's own names: tq_regs takes ``pre_s2_slot_ws`` on its port ``pre_s2_slot``, which has the 65% input
+     - ``make pnr`` of tq_regs, ``make synth``
+   * - 30
+     - The input buffers have no row in Table 17, so laid out alone their side of the descriptor path would not add up
+     - low
+     - The input buffers are not laid out alone, and their side is timed in the whole-design synthesis (Section 5.1)
+     - ``make synth``
+   * - 31
+     - ``regs_abort_*`` in Table 17 also matched ``regs_abort_ack``, which has its own share
+     - low
+     - The abort request ports are named one by one in Table 17 and ``pnr/tq_unit.sdc``
+     - ``make pnr`` of tq_regs and tq_pre
+   * - 32
+     - A restart (a (0,0) descriptor while another picture is entering) was both misplaced (dropped, no record) and a picture start (encoded)
+     - high
+     - A restart is not misplaced: it sets ``SRC_MALFORMED``, aborts the entering picture and starts its own, and its MB is encoded (interface Section 4)
+     - ``malformed_restart``, ``rand_probe``
+   * - 33
+     - The luma source read (``cost_src_blk`` to ``pre_src_l``) and the SPP ranking read (``cost_spp_blk`` to ``pre_spp_*``) were described as combinational round trips through tq_pre that no share covers
+     - medium
+     - Not a fault of the RTL: ``pre_src_l`` and ``pre_spp_*`` come from flops of tq_pre and depend on no input in the same cycle. The text of Table 13 still reads as a combinational select and is to be reworded
+     - port trace of tq_pre; ``make synth``
+   * - 34
+     - An abort accepted in the cycle ``cost_mb_start_next`` commits a waiting MB could let tq_pre drop and refill the slot that stage 2 starts in the next cycle
+     - high
+     - Not a fault of the RTL: tq_pre marks a slot of an aborted picture and frees a stage-2 slot only on ``cost_s2_release``, and a started MB that sees ``pre_s2_abort`` stops at its next job boundary
+     - ``abort``, ``abort_race``, ``abort_bank_race``, ``tq_pre_chk``
+   * - 35
+     - The interface accepts a misplaced MB's abort in the cycle after the descriptor transfer, while the microarchitecture has tq_pre take the descriptor a cycle after the transfer and raise the abort a cycle later, so a stray meeting an ABORT write one cycle later has two outcomes
+     - medium
+     - Open: the two chapters must agree on one cycle, checked against the RTL
+     - none yet; a sweep of the ABORT write around a stray is needed
+   * - 36
+     - A stray MB whose abort lands in the cycle its picture's last beat leaves may or may not produce a marker, because "left both outputs" is not tied to a port transfer
+     - medium
+     - Open: define the closing cycle in port terms
+     - none yet
+   * - 37
+     - A stray of another stream whose own picture is still open in stages 2 and 3 while a picture is entering: the interface does not say which picture is aborted
+     - medium
+     - Open: state the priority
+     - none yet
+   * - 38
+     - A stray of a disabled or uncommitted stream while a picture is entering is both dropped with ``MB_DROPPED`` and misplaced (``SRC_MALFORMED`` and an abort)
+     - medium
+     - Open: state which rule wins
+     - none yet

@@ -140,10 +140,13 @@ and counted in ``MB_DROPPED``.
 
 A packet whose TLAST is not on beat 48 is malformed. The engine stops taking
 pixels at the first TLAST, or after beat 48 it skips beats up to and
-including the next TLAST. A descriptor whose position is not the next MB of
-its stream's current picture in raster order, or that names another stream
-or picture while a picture is unfinished, is misplaced, and its packet is
-malformed too. A malformed packet sets ``SRC_MALFORMED`` and aborts the
+including the next TLAST. A descriptor other than (0,0) whose position is
+not the next MB of its stream's current picture in raster order, or that
+names another stream or picture while a picture is unfinished, is misplaced,
+and its packet is malformed too. A (0,0) descriptor that arrives while
+another picture is still entering is a restart. It sets ``SRC_MALFORMED``,
+aborts that picture and starts its own (Section 10), and its MB is encoded.
+A malformed packet sets ``SRC_MALFORMED`` and aborts the
 current picture as an ABORT command would (Section 10). A descriptor outside
 its bank's picture size is dropped and flagged the same way.
 

@@ -840,7 +840,10 @@ Stage-1 abort                tq_regs, tq_pre, tq_regs,       20, 35, 20, 25
 ============================ =============================== ======================
 
 Table 17 gives the maximum port delays, as shares of the period, that differ
-from the default of 35% on inputs and 65% on outputs.
+from the default of 35% on inputs and 65% on outputs. Ports are named as the
+unit names them (tq_regs takes ``pre_s2_slot_ws`` of tq_pre on its port
+``pre_s2_slot``). The input buffers are not laid out alone, so their side of
+the descriptor path is timed only in the whole-design synthesis.
 
 Table 17. Port delays of the paths through a unit.
 
@@ -872,7 +875,8 @@ tq_nbr    nbr_fetch_done, nbr_wb_busy                          ..     80
 tq_nbr    cost_mb_start_next                                   70     ..
 tq_nbr    pre_s1_*                                             20     ..
 tq_nbr    nbr_s1_avail                                         ..     35
-tq_regs   regs_ws_done, regs_dq_ready, regs_abort_*            ..     80
+tq_regs   regs_ws_done, regs_dq_ready, regs_abort_valid,        ..     80
+          regs_abort_stream, regs_abort_tag
 tq_regs   pre_s2_slot, pre_dq_*, pre_desc_valid,               65     ..
           pre_desc_slice
 tq_regs   pre_abort_valid                                      55     ..
@@ -881,7 +885,8 @@ tq_pre    pre_s2_abort                                         ..     85
 tq_pre    pre_s1_*                                             ..     80
 tq_pre    inter_src_blk, cost_s2_release, cost_s2_drop,        20     ..
           nbr_fetch_done, regs_ws_done, regs_dq_ready,
-          regs_abort_*, out_mk_hold, s_src_*
+          regs_abort_valid, regs_abort_stream, regs_abort_tag,
+          out_mk_hold, s_src_*
 tq_pre    pre_src_x, pre_s2_slot_ws, pre_dq_*, pre_desc_valid, ..     35
           pre_desc_slice, s_src_tready
 tq_pre    pre_s2_valid                                         ..     55
