@@ -230,7 +230,8 @@ cut slot. The arithmetic coder drops its state on CUT and passes it on.
 The arithmetic coder initializes its context states on SLICE, at least eight
 a cycle, and forwards SLICE at once so that the packer sends the start code
 and header meanwhile. It sends one byte a cycle in DATA tokens, and up to
-four when a resolved carry releases a run.
+four when a held run of 0xFF bytes is released, by a carry or by a byte other
+than 0xFF.
 
 6 Header reads
 ==============
@@ -549,12 +550,12 @@ queues and the emitter, and the returning read of the cleared MB is dropped.
 
 ``tq_cabac_ae`` codes one bin a cycle in four stages behind a two-entry input
 buffer, and writes its tokens into a four-entry output queue whose head
-drives the ``ae_tok_*`` port. Table 12 lists the stages. Every stage
+drives the ``ae_tok_*`` port. Table 9 lists the stages. Every stage
 advances together while the queue had a free slot at the start of the cycle
 and no run of bytes is being released, so a stall freezes the whole
 pipeline and no token is lost.
 
-Table 12. Stages of the arithmetic coder.
+Table 9. Stages of the arithmetic coder.
 
 ===== ====================== ==================================================
 Stage Module                 Work
