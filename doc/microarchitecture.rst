@@ -826,6 +826,7 @@ Buffer take after an abort   tq_pre, tq_cost, tq_inter,      15, 15, 40, 30
 Chroma and inter buffer      tq_pool, tq_inter, tq_pool      20, 50, 30
 take
 Source buffer read           tq_inter, tq_pre, tq_inter      20, 45, 35
+Handoff ready                tq_regs, tq_out, tq_cost        20, 45, 35
 Stage-1 availability         tq_pre, tq_nbr, tq_pre          20, 45, 35
 Stage-2 slot, release        tq_cost, tq_pre, tq_regs        20, 45, 35
 Stage-2 valid and start      tq_nbr or tq_regs, tq_pre,      20, 25, 25, 30
@@ -852,6 +853,8 @@ Unit      Ports                                                Input  Output
 ========= ==================================================== ====== =========
 tq_out    out_rd_*, out_px_*, out_mk_hold                      ..     80
 tq_out    pool_rd_*, pool_px_*                                 65     ..
+tq_out    regs_abort_valid                                     20     ..
+tq_out    out_h_ready                                          ..     35
 tq_pool   out_rd_*, out_px_*, cost_wb_lbuf, cost_wb_cbuf       20     ..
 tq_pool   pool_rd_*, pool_px_*, pool_wb_*                      ..     35
 tq_pool   pool_la_*, pool_lb_*, pool_cb_*                      ..     80
@@ -864,6 +867,7 @@ tq_cost   pre_s2_abort                                         15     ..
 tq_cost   cost_la_take                                         ..     35
 tq_cost   cost_mb_abort                                        ..     70
 tq_cost   pre_s2_valid                                         45     ..
+tq_cost   out_h_ready                                          65     ..
 tq_cost   cost_mb_start_next                                   ..     30
 tq_inter  pool_lb_*, pool_cb_*                                 20     ..
 tq_inter  cost_mb_abort                                        30     ..

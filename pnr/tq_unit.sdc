@@ -52,6 +52,8 @@ set budgets {
   tq_out {
     out {0.80 {out_rd_* out_px_* out_mk_hold}}
     in  {0.65 {pool_rd_* pool_px_*}}
+    in  {0.20 {regs_abort_valid}}
+    out {0.35 {out_h_ready}}
   }
   tq_pool {
     in  {0.20 {out_rd_* out_px_* cost_wb_lbuf cost_wb_cbuf}}
@@ -67,6 +69,7 @@ set budgets {
     out {0.35 {cost_la_take}}
     out {0.70 {cost_mb_abort}}
     in  {0.45 {pre_s2_valid}}
+    in  {0.65 {out_h_ready}}
     out {0.30 {cost_mb_start_next}}
   }
   tq_inter {
