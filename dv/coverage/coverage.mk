@@ -39,6 +39,9 @@ coverage:
 CABAC_COV_OUT        ?= $(BUILD)/cov_cabac
 CABAC_COV_LISTS      := dv/cabac/tests/regress_vl.list dv/coverage/cabac_coverage.list
 CABAC_COV_EXCLUSIONS := dv/coverage/cabac_exclusions.vlt
+# the flags of the engine's build in dv/scripts/vl_build.sh
+CABAC_COV_FLAGS      := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                        --coverage-line --coverage-user -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 
 .PHONY: coverage-cabac
 
@@ -50,7 +53,7 @@ coverage: coverage-cabac
 coverage-cabac:
 	@rm -rf $(CABAC_COV_OUT)/runs $(CABAC_COV_OUT)/coverage.info && mkdir -p $(CABAC_COV_OUT)/runs
 	bash dv/scripts/make_clips.sh $(CABAC_COV_OUT)/clips >/dev/null
-	verilator $(COV_FLAGS) -j $(COV_JOBS) $(CABAC_COV_EXCLUSIONS) -f dv/cabac/tb/tb_cabac.f \
+	verilator $(CABAC_COV_FLAGS) -j $(COV_JOBS) $(CABAC_COV_EXCLUSIONS) -f dv/cabac/tb/tb_cabac.f \
 	  --top-module tb_cabac -Mdir $(CABAC_COV_OUT)/obj -o tb >$(CABAC_COV_OUT)/build.log 2>&1 || \
 	  { tail -n 20 $(CABAC_COV_OUT)/build.log; echo "FAIL: coder coverage build"; exit 1; }
 	@grep -hv '^\s*#' $(CABAC_COV_LISTS) | awk 'NF' | xargs -P $(COV_JOBS) -I{} sh -c '\
