@@ -247,10 +247,10 @@ of the working set and the neighbor context, the write-back route from
 tq_pool to tq_nbr, and the rules for misplaced MBs and ``CAND_MISSING``)
 were reviewed after they were written into the specification, by a reviewer
 who read only the requirements and the specification. Table 6 lists the
-findings. Rows 29 to 32 were fixed in the specification and the constraint
-file. The reviewer worked rows 33 and 34 from the specification text, and a
-reading of the RTL ports (every output traced back to flops or inputs) showed
-that the RTL has no such path or race. Rows 35 to 38 are open and stand in the
+findings. Rows 29 to 33 were fixed in the specification and the constraint
+file. The reviewer worked row 34 from the specification text, and a reading
+of the slot handling of tq_pre and tq_cost showed that the RTL has no such
+race. Rows 35 to 38 are open and stand in the
 README's known issues.
 
 Table 6. Review of this release's changes.
@@ -287,8 +287,8 @@ Table 6. Review of this release's changes.
    * - 33
      - The luma source read (``cost_src_blk`` to ``pre_src_l``) and the SPP ranking read (``cost_spp_blk`` to ``pre_spp_*``) were described as combinational round trips through tq_pre that no share covers
      - medium
-     - Not a fault of the RTL: ``pre_src_l`` and ``pre_spp_*`` come from flops of tq_pre and depend on no input in the same cycle. The text of Table 13 still reads as a combinational select and is to be reworded
-     - port trace of tq_pre; ``make synth``
+     - Both reads are paths through tq_pre and now have shares of 20, 45 and 35 (Tables 16 and 17). A layout of tq_pre without them missed setup by 488 ps on the luma source read
+     - ``make pnr-unit UNIT=tq_pre``
    * - 34
      - An abort accepted in the cycle ``cost_mb_start_next`` commits a waiting MB could let tq_pre drop and refill the slot that stage 2 starts in the next cycle
      - high

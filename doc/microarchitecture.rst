@@ -825,7 +825,9 @@ Buffer take after an abort   tq_pre, tq_cost, tq_inter,      15, 15, 40, 30
                              tq_pool
 Chroma and inter buffer      tq_pool, tq_inter, tq_pool      20, 50, 30
 take
-Source buffer read           tq_inter, tq_pre, tq_inter      20, 45, 35
+Source buffer read           tq_inter or tq_cost, tq_pre,    20, 45, 35
+                             the same
+SPP ranking read             tq_cost, tq_pre, tq_cost        20, 45, 35
 Handoff ready                tq_regs, tq_out, tq_cost        20, 45, 35
 Stage-1 availability         tq_pre, tq_nbr, tq_pre          20, 45, 35
 Stage-2 slot, release        tq_cost, tq_pre, tq_regs        20, 45, 35
@@ -861,7 +863,8 @@ tq_pool   pool_la_*, pool_lb_*, pool_cb_*                      ..     80
 tq_pool   cost_la_take                                         65     ..
 tq_pool   inter_lb_take, inter_cb_take                         70     ..
 tq_cost   cost_wb_lbuf, cost_wb_cbuf, cost_s2_release,         ..     80
-          cost_s2_drop
+          cost_s2_drop, cost_src_blk, cost_spp_blk
+tq_cost   pre_src_l, pre_spp_*                                 65     ..
 tq_cost   pool_la_valid, pool_la_id                            20     ..
 tq_cost   pre_s2_abort                                         15     ..
 tq_cost   cost_la_take                                         ..     35
@@ -887,11 +890,13 @@ tq_regs   pre_abort_valid                                      55     ..
 tq_regs   regs_abort_ack                                       ..     25
 tq_pre    pre_s2_abort                                         ..     85
 tq_pre    pre_s1_*                                             ..     80
-tq_pre    inter_src_blk, cost_s2_release, cost_s2_drop,        20     ..
+tq_pre    inter_src_blk, cost_src_blk, cost_spp_blk,           20     ..
+          cost_s2_release, cost_s2_drop,
           nbr_fetch_done, regs_ws_done, regs_dq_ready,
           regs_abort_valid, regs_abort_stream, regs_abort_tag,
           out_mk_hold, s_src_*
-tq_pre    pre_src_x, pre_s2_slot_ws, pre_dq_*, pre_desc_valid, ..     35
+tq_pre    pre_src_x, pre_src_l, pre_spp_*, pre_s2_slot_ws,     ..     35
+          pre_dq_*, pre_desc_valid,
           pre_desc_slice, s_src_tready
 tq_pre    pre_s2_valid                                         ..     55
 tq_pre    nbr_s1_avail                                         65     ..

@@ -63,7 +63,8 @@ set budgets {
     in  {0.70 {inter_lb_take inter_cb_take}}
   }
   tq_cost {
-    out {0.80 {cost_wb_lbuf cost_wb_cbuf cost_s2_release cost_s2_drop}}
+    out {0.80 {cost_wb_lbuf cost_wb_cbuf cost_s2_release cost_s2_drop cost_src_blk cost_spp_blk}}
+    in  {0.65 {pre_src_l pre_spp_*}}
     in  {0.20 {pool_la_valid pool_la_id}}
     in  {0.15 {pre_s2_abort}}
     out {0.35 {cost_la_take}}
@@ -95,10 +96,10 @@ set budgets {
   tq_pre {
     out {0.85 {pre_s2_abort}}
     out {0.80 {pre_s1_*}}
-    in  {0.20 {inter_src_blk cost_s2_release cost_s2_drop nbr_fetch_done regs_ws_done
+    in  {0.20 {inter_src_blk cost_src_blk cost_spp_blk cost_s2_release cost_s2_drop nbr_fetch_done regs_ws_done
                regs_dq_ready regs_abort_valid regs_abort_stream regs_abort_tag out_mk_hold
                s_src_tdata s_src_tvalid s_src_tlast}}
-    out {0.35 {pre_src_x pre_s2_slot_ws pre_dq_qid pre_dq_drop pre_desc_valid pre_desc_slice
+    out {0.35 {pre_src_x pre_src_l pre_spp_* pre_s2_slot_ws pre_dq_qid pre_dq_drop pre_desc_valid pre_desc_slice
                s_src_tready}}
     out {0.55 {pre_s2_valid}}
     in  {0.65 {nbr_s1_avail}}
