@@ -7,7 +7,9 @@ inter candidates of a motion estimator with full rate-distortion cost,
 chooses the cheapest, and sends a record for the entropy coder and the
 reconstructed pixels for the frame store. Eight streams share one instance,
 each with two configuration banks that firmware swaps at picture boundaries
-without draining the pipeline.
+without draining the pipeline. The companion CABAC coder, `tq_cabac`, turns
+the engine's record stream into H.264 slice NAL units (see CABAC coder
+below).
 
 ```
                  APB4                          instance_id
@@ -62,46 +64,104 @@ without draining the pipeline.
 
 Release 1.0 (VERSION 0x00010000) covers all of these, in single-stream and
 eight-stream operation. The interface, algorithm and microarchitecture are
-specified in `doc/`. Everything that names the team's simulator, synthesis,
-layout and equivalence tools is in `tools/` (see `tools/README.rst`).
+specified in `doc/` (`interface.rst`, `algorithm.rst`,
+`microarchitecture.rst`, `verification.rst`, `design_review.rst`).
+Everything that names the team's simulator, synthesis, layout and
+equivalence tools is in `tools/` (see `tools/README.rst`).
+
+## CABAC coder
+
+`tq_cabac` is the companion entropy coder. It takes the record stream of
+Tambaqui-MD (or of any source that sends records in its format) and writes
+H.264 slice NAL units as an Annex B byte stream, for I and P slices of the
+subset the engine produces. It is a block of its own, with its top level,
+file list (`rtl/tq_cabac.f`), registers (`sw/include/tq_cabac_regs.h`),
+specification (`doc/cabac_*.rst`) and testbench (`dv/cabac`). It shares
+only the RAM and reset wrappers with the engine.
+
+```
+                   APB4
+                    |
+         +----------v--------+   slice queues (header bits in RAM),
+         |   tq_cabac_regs   |   binding, aborts, flags, counters
+         +--+-------------^--+
+   bind,    |             | header read, release
+   abort    |             +------------------------------------+
+ record  +--v--------+     +-------------+   +-------------+   +------+------+
+ 128b -->|tq_cabac_in|---->| tq_cabac_se |-->| tq_cabac_ae |-->|tq_cabac_nal |--> NAL 32b
+         +--+--------+     +------^------+   +-------------+   +-------------+
+   top read |  record buffer      | ctxIdxInc inputs, skip
+         +--v-----------+         |
+         | tq_cabac_nbr |---------+   top-row store, left context
+         +--------------+
+```
+
+- Record input with framing and raster-order checks, picture and slice
+  tracking, a four-slot record buffer in one macro, per-block summaries
+  formed as the levels stream in, and the lookahead for `end_of_slice_flag`.
+- Eight per-stream slice queues of four entries, each with up to 1,024
+  header bits and its slice parameters, bound to pictures by tag, with the
+  discard rules, an APB abort that ends a wait, and status of the stream and
+  tag waited for.
+- Every syntax element of the subset in the standard's order, one bin a
+  cycle, with the standard's context selection from the neighbor store:
+  P_Skip from the record's MV and MVD, I_16x16 luma CBP widened to 15, QP
+  delta wrapped and the inferred QP carried.
+- Arithmetic coder with context states in flops, initialization at eight
+  contexts a cycle from the standard's tables (typed once into
+  `rtl/cabac/tables/tq_cabac_tables.txt` and generated into
+  `rtl/include/tq_cabac_tables.vh` by `gen_tables.py`), same-context
+  back-to-back bins, carry resolution with a pending byte and a counted run.
+- NAL packer with start codes, header bits, alignment, trailing bits,
+  `cabac_zero_word` for the bin-count limit, emulation prevention, and a
+  discard mark on the last NAL unit of a cut picture.
+
+The coder's interface, algorithm, microarchitecture, verification and design
+review are in `doc/cabac_interface.rst`, `doc/cabac_algorithm.rst`,
+`doc/cabac_microarchitecture.rst`, `doc/cabac_verification.rst` and
+`doc/cabac_design_review.rst`.
 
 ## Use
 
 | Command | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the shipped file list `rtl/tq_top.f` |
-| `make test` | unit and top-level tests in the simulator, plus the Verilator build and a subset of runs; the test command of CI |
-| `make test-one TEST=name` | every seed of one top-level test |
-| `make elab` | the whole design through synthesis's structural check (no latch, loop, undriven or multiply driven net) |
-| `make perf` | cycles per MB in both policies |
-| `make ratio` | pruned-policy against full-policy total cost over the clips, from the records |
+| `make lint` | Verilator `-Wall` and slang on both shipped file lists, `rtl/tq_top.f` and `rtl/tq_cabac.f` |
+| `make test` | unit and top-level tests of both blocks and the joined test in the simulator, plus their Verilator builds and a subset of runs; the test command of CI |
+| `make test-one TEST=name` | every seed of one top-level test of the engine (or `join`) |
+| `make cabac-test`, `make cabac-test-one TEST=name` | the coder's unit and top-level tests, or every seed of one |
+| `make elab` | both blocks through synthesis's structural check (no latch, loop, undriven or multiply driven net, no array read past its end) |
+| `make perf` | the engine's cycles per MB in both policies |
+| `make cabac-perf` | the coder's bins, bytes and cycles per MB on the clips, against its cycle targets |
+| `make ratio` | pruned-policy against full-policy total cost, on the tuning clips and on held-out clips |
 | `make ratio-model` | the same totals from the model alone, for choosing thresholds |
 | `make switch` | the switch test, over 200 switches, and its bubbles per switch |
-| `make mutants` | every row of `dv/mutants/mutants.tsv`, each deliberate test bug on its own copy of the RTL |
-| `make formal` | the SymbiYosys proofs of `dv/formal` |
-| `make coverage` | line and branch coverage of `rtl/core` from the Verilator runs, and the test plan's cover points |
-| `make synth` | the whole design through synthesis for ASAP7 at 533 MHz, with the RAM macros and a table per unit |
-| `make pnr` | unit-by-unit layout with the stock OpenROAD flow (`pnr/config.mk`, `pnr/tq_unit.sdc`), checked by `pnr/report.py` |
-| `make pnr-drc UNIT=name` | KLayout's DRC with the stock flow's ASAP7 deck on the final GDS of one laid-out unit, checked by `pnr/report.py` |
+| `make mutants` | every row of `dv/mutants/mutants.tsv` whose unit is not listed in `dv/mutants/waiting.tsv`, each deliberate test bug on its own copy of the RTL |
+| `make formal` | the SymbiYosys proofs of `dv/formal` and `dv/cabac/formal` |
+| `make coverage` | line and branch coverage of `rtl/core` and `rtl/cabac` from the Verilator runs, and the test plan's cover points |
+| `make synth`, `make cabac-synth` | one block through synthesis for ASAP7 at 533 MHz, with the RAM macros and a table per unit |
+| `make pnr` | unit-by-unit layout of the engine with the stock OpenROAD flow (`pnr/config.mk`, `pnr/tq_unit.sdc`), checked by `pnr/report.py` |
+| `make pnr-drc UNIT=name` | KLayout's DRC with the stock flow's ASAP7 deck on the final GDS of one laid-out unit |
 | `make eq-all` | equivalence of each routed unit netlist with its RTL |
-| `make gls` | the synthesized netlist of the whole design: `clip_i` seed 1, and a start from X through reset |
+| `make gls` | the synthesized netlist of the engine: `clip_i` seed 1, and a start from X through reset |
 
 The tests generate their clips with ffmpeg (testsrc2, mandelbrot, noise) at
-run time. `.ci/run` installs ffmpeg and runs lint, test, elab, mutants,
-formal and coverage. Synthesis, layout, equivalence and the gate-level runs
-are run outside CI.
+run time, and the coder's tests decode its output with the same ffmpeg.
+`.ci/run` installs ffmpeg and runs lint, test, elab, mutants, formal and
+coverage. Synthesis, layout, equivalence and the gate-level runs are run
+outside CI.
 
 ## Measured results
 
-Table 1 gives the figures measured on the design as it stands. Each names
-the make target that measured it. Cycle figures are the steady interval
-between records with no backpressure and no input gaps.
-Every figure of Table 1 was measured on the released RTL, except the figures
-of `make ratio`, which were measured before the four-lane table RAM and the
-stage-1 error-handling changes, and the figures of `switch_policy`,
-`switch_pruned` and `switch_last_mb`, which were measured before the
-stage-1 error-handling changes and passed again in the CI run of `make test`
-on the released RTL.
+### Tambaqui-MD
+
+Table 1 gives the engine's figures. Each names the make target that measured
+it. Cycle figures are the steady interval between records with no
+backpressure and no input gaps. The clock, cells and cycle figures were
+measured on the current RTL. The cost ratios were measured on an earlier
+commit of this release (84b8076), and every later change is bit-exact
+against the model in every test. The switch bubbles are those of release
+1.0. The switch tests assert their bubble limit and pass in `make test` on
+the current RTL.
 
 | Figure | Target | Measured | Target run |
 |---|---|---|---|
@@ -109,23 +169,16 @@ on the released RTL.
 | Cycles per MB, full policy, P pictures, four random candidates | 1,050 | 493 | `make perf` (`perf` seed 2) |
 | Cycles per MB, full policy, P pictures, four motion-estimator candidates | 1,050 | 510 and 511 | `make test` (`perf_p` seeds 1 and 2) |
 | Worst stage-2 MB, full policy | 1,088 (1080p60 budget) | 526 | `make perf` (PERF_MAX) |
-| Cycles per MB, pruned policy, I and P pictures | 600 | 456 (I), 457 (P, four candidates) | `make perf` (`perf_pruned` seeds 1 and 2) |
-| Worst stage-2 MB, pruned policy | 600 | 474 | `make perf` (PERF_MAX) |
-| Pruned-policy total cost against full policy, 6 clips, I and P, QP 22, 30, 38 | at most 1.03 | 1.0290, with 39.7 against 139.9 RD evaluations per MB | `make ratio` |
-| Input bubbles per stream or configuration switch, full policy | at most 40, over 200 switches | worst 2, mean 2.0, over 222 and 223 switches | `make switch` |
-| Input bubbles per switch, policy toggled by commits | at most 40, over 200 switches | worst 2, mean 2.0, over 211 and 225 switches | `make test-one TEST=switch_policy` |
-| Input bubbles per switch, pruned policy after a flat last MB | at most 40 | worst 2, mean 2.0, over 63 switches each | `make test-one TEST=switch_pruned` |
-| Input bubbles per switch on the last MB with an output stalled, 64 pixels wide | at most 40 | 2 in each of the three switches of both seeds | `make test-one TEST=switch_last_mb` |
-| Clock, ASAP7 RVT slow corner, 1.876 ns, whole design | met | missed by 167 ps in synthesis's layout estimate on the released RTL (best run this release: 79 ps short, before the working-set and stage-1 abort changes) | `make synth` |
-| Cells and area, whole design | none | 644,396 cells (166,833 flops), 114,363 um2 with 24 one-port macros | `make synth` |
-| Layout of nine units at 1.876 ns, WC and BC, RTL of commit b2946d2 | every net routed, no DRC violation, no negative setup or hold slack | met on eight; tq_cost has every net routed and no negative slack, but 100 router DRC violations; worst WC setup +31.4 ps (tq_pool), worst BC hold +4.8 ps (tq_inter) | `make pnr`, run unit by unit |
-| Routed unit netlists against RTL of commit b2946d2 | equivalent | eight proved equivalent (tq_cost on its layout with the DRC violations); tq_regs stopped after 31 minutes without an answer | `make eq`, run unit by unit |
-| KLayout DRC of unit layouts, stock flow's ASAP7 deck | none set; `pnr/report.py` fails on any violation | not finished on any unit (latch-up rule, see Known issues) | `make pnr-drc` |
-| Synthesized netlist, `clip_i` seed 1 | pass | 8,009 checks passed, 36 MBs compared | `make gls` |
-| Synthesized netlist from X through reset | every control output known | 432 checks passed | `make gls` |
-| Formal proofs | proved | all 5 proofs unbounded, 5 cover tasks reached | `make formal` |
-| Line and branch coverage of `rtl/core` | 90% | 99.4% lines (3,681 of 3,704), 98.7% branches (1,864 of 1,889), 41 of 41 test-plan cover points | `make coverage` |
-| Deliberate test bugs | every row killed or proved equivalent, at most 2 waived | 36 rows: 31 killed, 3 proved equivalent (m02, m23, m45), 2 waived (m14, m46) | `make mutants` |
+| Cycles per MB, pruned policy, I and P pictures | 600 | 456 (I), 457 (P, four candidates), worst MB 473 and 474 | `make perf` (`perf_pruned` seeds 1 and 2) |
+| Pruned-policy total cost against full policy, 6 tuning clips, I and P, QP 22, 30, 38 | at most 1.03 | 1.0290, with 39.7 against 139.9 RD evaluations per MB | `make ratio` |
+| The same on 6 held-out clips (other sizes and frame offsets) | at most 1.03 | 1.0318 (missed), with 40.9 against 139.1 RD evaluations per MB | `make ratio` |
+| Input bubbles per stream or configuration switch, full policy | at most 40, over 200 switches | worst 2, mean 2.0, over 222 and 223 switches (release 1.0) | `make switch` |
+| Input bubbles per switch, policy toggled, pruned policy, last MB with an output stalled at 64 pixels | at most 40 | worst 2 in each (release 1.0) | `make test-one TEST=switch_policy`, `switch_pruned`, `switch_last_mb` |
+| Clock, ASAP7 RVT slow corner, 1.876 ns, whole design | met | met with 52 ps by synthesis's layout estimate (worst path before repair -362 ps) | `make synth` |
+| Cells and area, whole design | none | 666,448 cells (174,611 flops), 117,538 um2 with 24 one-port macros | `make synth` |
+| Formal proofs | proved | 5 proofs unbounded, 5 cover tasks reached | `make formal` |
+| Line and branch coverage of `rtl/core` | 90% | 99.4% lines (3,781 of 3,804), 97.9% branches (1,947 of 1,989), 41 of 41 test-plan cover points | `make coverage` |
+| Deliberate test bugs of the engine | every row killed or proved equivalent, at most 2 waived | 36 rows: 31 killed, 3 proved equivalent (m02, m23, m45), 2 waived (m14, m46) | `make mutants` |
 
 Table 2 gives cells, flops and area per unit from the whole-design synthesis
 (`make synth`). Logic is optimized across module borders before it is
@@ -134,119 +187,82 @@ are exact.
 
 | Unit | Cells | Flops | Area (um2) |
 |---|---|---|---|
-| tq_pool | 167,579 | 76,816 | 32,223 |
-| tq_cost (its tq_tqr: 113,200 cells, 19,140 flops) | 166,245 | 30,131 | 21,676 |
-| tq_inter (its tq_tqr the same) | 145,476 | 23,079 | 18,256 |
-| tq_regs | 48,280 | 18,400 | 21,730 |
-| tq_regs working set (inside tq_regs) | 34,131 | 14,171 | 5,923 |
-| tq_regs table RAM, four lanes (inside tq_regs) | 180 | 138 | 13,458 |
-| tq_pre | 26,684 | 9,539 | 5,680 |
-| tq_ipred | 14,369 | 2,912 | 1,993 |
-| tq_nbr | 10,821 | 3,782 | 6,701 |
-| tq_out | 57,889 | 1,773 | 5,471 |
-| input buffers | 1,018 | 399 | 163 |
+| tq_pool | 169,634 | 76,816 | 32,311 |
+| tq_cost (its tq_tqr: 115,871 cells, 19,152 flops) | 169,463 | 30,365 | 21,890 |
+| tq_inter (its tq_tqr the same) | 146,425 | 23,131 | 18,279 |
+| tq_regs (working set 48,005 cells, 21,049 flops; table RAM 13,458 um2) | 62,351 | 25,278 | 24,361 |
+| tq_out | 58,417 | 1,773 | 5,516 |
+| tq_pre | 27,395 | 9,995 | 5,842 |
+| tq_ipred | 14,697 | 2,912 | 2,013 |
+| tq_nbr | 13,385 | 3,940 | 6,946 |
+| input buffers, reset synchronizer and top-level glue | 4,681 | 401 | 380 |
 
-The engine has about 640,000 cells, so `make pnr` lays it out unit by unit
-from one configuration (`pnr/config.mk`) and one constraint file
-(`pnr/tq_unit.sdc`). Each unit is synthesized alone at its full size and
-taken through the stock flow for ASAP7 at 1.876 ns with 40 ps of clock
-uncertainty. Every port has input and output delays of 30% (maximum) and 5%
-(minimum) of the period, because a unit port faces another unit. The delays
-count from the arrival of the clock at one register of the unit, in each
-corner, because the registers of the neighbouring unit sit behind a tree of
-about the same depth.
+Every path between two units closes in one period. Each unit port has a
+share of the period, by default 35% for the driving unit and 65% for the
+receiving one, and the paths that cross a unit have shares that add up to
+the period (microarchitecture, Section 5.1). `pnr/tq_unit.sdc` sets these
+budgets for the unit being laid out. The engine has about 670,000 cells, so
+`make pnr` lays it out unit by unit from one configuration
+(`pnr/config.mk`) and that constraint file, at 1.876 ns with 40 ps of clock
+uncertainty, at the WC and BC corners. Table 3 gives the units laid out on
+the current RTL under these budgets. A first run of tq_out missed setup by
+124.7 ps on the ready of the stage-3 handoff, a path through tq_out that the
+budget table did not list yet, and a first run of tq_pre missed it by 488 ps
+on the luma source read, another such path. With their rows added, the
+second runs met.
 
-Every row of Table 3 holds for the RTL of commit b2946d2. tq_tqr, tq_cost,
-tq_inter, tq_nbr, tq_pre and tq_regs were laid out on that RTL. tq_ipred,
-tq_out and tq_pool were laid out on an earlier commit, and their RTL has not
-changed since, except for four table constants added to the shared
-definitions, which they do not use. Table 3 gives the units laid out.
+| Unit | Cells after layout | Area (um2) | Macros | Router DRC violations | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Routed netlist against RTL |
+|---|---|---|---|---|---|---|---|---|---|
+| tq_ipred | 19,203 | 2,430 | 0 | 0 | +111.6 | +34.6 | +498.7 | +6.5 | equivalent |
+| tq_nbr | 20,941 | 7,686 | 4 line buffers | 0 | +50.2 | +57.3 | +242.0 | +6.6 | equivalent |
+| tq_out | 10,750 | 1,282 | 0 | 0 | +87.0 | +48.7 | +218.0 | +6.2 | equivalent |
+| tq_pre | 50,057 | 7,900 | 4 candidate slots | 0 | +47.2 | +36.5 | +154.0 | +6.6 | equivalent |
+Each row was measured by `make pnr-unit UNIT=name` and `make eq UNIT=name`.
 
-| Unit | Cells after layout | Area (um2) | Macros | Router DRC violations | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) |
-|---|---|---|---|---|---|---|---|---|
-| tq_tqr | 132,173 | 16,423 | 0 | 0 | +270.5 | +33.5 | +779.5 | +5.4 |
-| tq_ipred | 19,165 | 2,420 | 0 | 0 | +143.0 | +41.8 | +723.3 | +6.5 |
-| tq_nbr | 19,018 | 7,592 | 4 line buffers | 0 | +195.4 | +51.9 | +450.5 | +6.3 |
-| tq_out | 10,767 | 1,278 | 0 | 0 | +581.0 | +48.5 | +646.7 | +6.2 |
-| tq_pre | 49,144 | 7,766 | 4 candidate slots | 0 | +126.4 | +32.8 | +427.6 | +6.6 |
-| tq_regs | 91,762 | 26,171 | 4 table RAM lanes | 0 | +193.4 | +36.3 | +435.2 | +6.6 |
-| tq_cost (with its tq_tqr) | 210,016 | 25,269 | 0 | 100 | +80.0 | +28.0 | +517.7 | +8.1 |
-| tq_pool | 343,399 | 46,910 | 0 | 0 | +31.4 | +35.1 | +345.4 | +6.5 |
-| tq_inter | 166,676 | 20,140 | 0 | 0 | +53.9 | +39.3 | +501.1 | +4.8 |
+### CABAC coder
 
-Every net of the nine units is routed, and every unit except tq_cost is
-free of violations from the detailed router. The routed netlists of eight
-units were proved equivalent to their RTL (`make eq`). The check of tq_regs,
-with the four-lane table RAM, was stopped after 31 minutes of search without
-an answer, so it counts as failed until it is run to its end.
+Table 4 gives the coder's figures.
 
-tq_cost has about 11,600 ports, more than the edge of its die holds with a
-pin on every second track, so its pins take every track. A first run, on
-the RTL before the stage-7 fix, missed hold at BC by 5.1 ps on a
-flop-to-flop path in the forward transform after routing, so tq_cost
-repairs hold with 15 ps of margin instead of 5 ps. On the RTL of commit
-b2946d2 the detailed router leaves 100 cut-spacing violations (51 on V3, 49
-on V4) within 0.4 um of the right edge of the die, where it reports more
-nets than tracks. Every one lies on a pool write-back input (`pool_wb_*`),
-which tq_cost passes straight to a `cost_wb_*` output, and the pin placer
-puts the two pins of each such net on adjacent M4 tracks (48 nm apart). A
-second run with the die enlarged from 45% to 36% utilization still left 74
-violations on the same nets, at the left edge, and lost 47 ps of WC setup,
-so it was not kept. The earlier layout of tq_cost, on the RTL before the
-issue-path and SSD changes and with the earlier port delays, routed clean.
+| Figure | Target | Measured | Target run |
+|---|---|---|---|
+| Bins inside a slice | one a cycle, no bubble between elements or blocks | one a cycle; no bubble inside an MB, about 5 cycles between MBs | `make cabac-perf` |
+| Cycles per MB, I pictures, QP 22, 30, 38 (clips) | at most the larger of bins and 112, plus 16 | met by every MB; 1,282.0, 719.6 and 425.6 cycles for 1,277.9, 715.5 and 421.5 bins per MB | `make cabac-perf` |
+| Cycles per MB, P pictures, QP 22, 30, 38 (clips) | the same | 738.0, 414.1 and 258.7 cycles for 709.0, 386.7 and 233.6 bins per MB; 2 of 120 MBs in each group over, by up to 40 cycles (Known issues) | `make cabac-perf` |
+| Slice start, to the first bin | at most the header words plus 64 | met, worst 48 cycles | `make cabac-perf` |
+| Clips through the coder RTL, eight streams, I and P, QP 22, 30, 38, several slices | byte-exact against the model; ffmpeg decodes every pixel equal to Tambaqui-MD's reconstruction | met | `make cabac-test` (`clips`) |
+| Tambaqui-MD RTL feeding the coder RTL, output backpressure, three streams | the same | met on both seeds (44,674 and 47,618 checks) | `make test-one TEST=join` |
+| Clock, ASAP7 RVT slow corner, 1.876 ns | met | met with 51 ps by synthesis's layout estimate (worst path before repair -208 ps) | `make cabac-synth` |
+| Cells and area | none | 55,567 cells (15,471 flops), 12,237 um2 with 8 one-port macros | `make cabac-synth` |
+| Formal proofs | proved | 3 bounded proofs (depths 40, 72 and 14 cycles), 3 cover tasks reached | `make formal` |
+| Line and branch coverage of `rtl/cabac` | 90% | 92.5% lines (2,366 of 2,558), 92.8% branches (884 of 953) | `make coverage` |
+| Deliberate test bugs of the coder | every row killed or proved equivalent | 30 rows: 20 killed, 3 proved equivalent (m60, m71, m72), 7 survive (Known issues) | `make mutants MUTANT_UNITS=cabac_in,...` |
 
-`make pnr-drc UNIT=name` runs the stock flow's KLayout DRC deck for ASAP7
-on the final GDS of a unit. The deck works hierarchically, and its
-latch-up rule (ACTIVE.LUP.1) grows every transistor region by 30 um before
-it looks for taps. The run on tq_ipred was stopped after 97 minutes, more
-than 80 of them in that rule, and the run on tq_out after 44 minutes in the
-same rule. The run on tq_tqr was stopped after 18 minutes, in the eighth
-rule of the deck, to free memory. No unit therefore has a DRC result.
-Where the deck does finish, it still cannot see all of the layout:
+Table 5 gives cells, flops and area per unit of the coder (`make
+cabac-synth`).
 
-- The RAM macros are abstracts with no layout, so their insides and the
-  spacing of wires to their pins and obstructions are not checked.
-- The unit's own pins are written on the pin datatype (251), which the
-  deck does not read.
-- On test shapes, the deck flagged 10 nm gaps between M4 or M5 wires but
-  not between 18 nm wires on M1, M2 or M3. Spacing on the three lower
-  metals therefore rests on the detailed router's own check.
-
-LVS cannot run for ASAP7 with the installed tools. The stock flow's ASAP7
-platform names no LVS deck, so its LVS step writes only that LVS is not
-supported. The ASAP7 kit carries LVS set-up for commercial tools only, and
-Magic has no ASAP7 technology file, so no transistor netlist can be
-extracted from the GDS for Netgen to compare with the cells' CDL.
-
-tq_pool was synthesized to 222,260 cells and grew by about 77,000 hold
-buffers, close to one per flop. Clock tree synthesis gave it a latency of
-418 to 426 ps at WC. The 40 ps clock uncertainty also applies to hold, and
-most pool flops hold their value through a short loop from their output back
-to their input, so nearly every flop needed a buffer. Its worst setup paths
-run from port to port, from the read address of the output formatter to the
-read data.
-
-The recommended thresholds of the pruned policy (algorithm chapter, Table 6)
-were chosen by a sweep of the model over the same clips that `make ratio`
-measures, as the setting with the fewest RD evaluations within 3%. The
-margin is small (1.0290 against 1.03), and other content may land above it.
+| Unit | Cells | Flops | Area (um2) |
+|---|---|---|---|
+| tq_cabac_in (record buffer 1,420 um2) | 14,471 | 5,439 | 3,705 |
+| tq_cabac_ae | 13,255 | 2,896 | 1,751 |
+| tq_cabac_regs (queue RAM inside) | 12,394 | 3,618 | 3,311 |
+| tq_cabac_se | 7,041 | 1,452 | 923 |
+| tq_cabac_nal (with its token spill RAM) | 5,613 | 1,511 | 1,532 |
+| tq_cabac_nbr (top-row store 704 um2) | 2,027 | 553 | 968 |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Clock missed in synthesis | The whole-design layout estimate misses 1.876 ns by 167 ps on the released RTL (`make synth`). Its worst paths before repair are the fan-out of the stage-2 slot select of tq_pre into the predictor and the inter unit (-391 ps), the issue position of tq_cost into the predictor (-333 ps), and the lambda-rate products of tq_cost_i16 (-330 ps) and tq_inter_fin (-258 ps). The stage-7 range check of the inverse transform, the TQR issue path and the SSD input were moved in the RTL this release, which took the estimate from -256 ps to -79 ps. Synthesis gives the same netlist for the same text, but a small change of the text draws the gates anew and moved the estimate by about 100 ps either way, and the working-set and stage-1 abort changes that followed gave -167 ps. Synthesis merges the duplicated slot-select flops of tq_pre, so their fan-out is not split as the RTL intends. After these attempts the miss is listed, and the remaining paths are not fixed. |
-| Port reference register | The port delays count from the first register that the timer lists. The units have no clock gate, so every register sits at a leaf of one balanced tree (7.8 ps of skew in tq_pool), but a register behind a gate would make every port of its unit late by the gate's delay. |
-| Sign-off runs not done | KLayout's DRC did not finish on any unit, because the deck's latch-up rule ran for over 80 minutes on tq_ipred without finishing (`make pnr-drc`). LVS cannot run for ASAP7 with the installed tools, because neither the stock flow nor the kit has an LVS deck for KLayout, Magic or Netgen. The equivalence check of the routed tq_regs netlist with the four-lane table RAM (`make eq UNIT=tq_regs`) was stopped without an answer after 25 minutes in one run and 31 minutes in another, so it counts as failed until it is run to its end. An equivalence check of the whole-design netlist and gate-level runs with timing were not run. The gate-level runs are zero-delay. |
-| Blind spots of the DRC deck | The deck cannot see inside the RAM macros, which are abstracts, or the unit's pins on datatype 251, and on test shapes it missed 10 nm gaps between 18 nm wires on M1, M2 and M3 while it flagged them on M4 and M5. |
-| Cost-ratio margin | The pruned policy is within 3% on the test clips only with the recommended thresholds, which were chosen on those clips. With the neighbor-mode exit on, no setting came within 3%. |
+| Layout, equivalence and gate-level runs not all redone | On the current RTL and budgets, tq_ipred, tq_nbr, tq_out and tq_pre were laid out and checked (Table 3). tq_tqr, tq_cost, tq_inter, tq_pool and tq_regs were not, and their last layouts (release 1.0, commit b2946d2, former port budgets) no longer describe them: then tq_cost had 100 router DRC violations on its pass-through pool write-back pins, which are now gone, and the routed tq_regs netlist was not proved equivalent within 31 minutes. Changing how the tq_regs check is run (for example keeping the working set and the table RAM as parts) was not tried. `make gls` was not rerun. The coder has not been laid out. |
+| Synthesis margin | The engine meets 1.876 ns by 52 ps in synthesis's layout estimate (`make synth`), but a logically equivalent change of one module moved the estimate by 226 ps in this release, so any RTL edit needs a new run. Before repair the worst paths are the DC path of tq_tqr (-362 ps), the token step of tq_inter_fin (-234 ps) and the median MV logic of tq_inter_mvp (-208 ps). |
+| Held-out cost ratio | The pruned policy gives 1.0318 of the full policy's cost on six held-out clips, over the 1.03 target (`make ratio`, which fails on it). The recommended thresholds were chosen on the six tuning clips (1.0290) and are not changed to fit the held-out set. With the neighbor-mode exit on, no setting came within 3% on the tuning clips. |
+| Coder cycles after skipped MBs | In P pictures an MB with many bins that follows skipped MBs takes its bins plus 56 cycles, up to 40 cycles over the target, because the coder takes a record only after its beat 55 and the skipped MBs leave no record waiting (6 of 720 MBs in `make cabac-perf`; the test is listed in `dv/tests/known_fail.list`). Coding an MB while its record streams in would remove it. The initialization hold and the zero-word spill buffer removed the other two causes. |
+| Coder mutants not in CI | Seven of the coder's 30 rows survive their tests: six change a reset value that is loaded before any output uses it (m48, m53, m55, m56, m59, m61) and one writes a top-row entry into its slot register a cycle later (m51). The equivalence checker compares logic between matched registers and cannot prove them, and the table's two waivers are used. Every coder unit therefore stays in `dv/mutants/waiting.tsv`, and `make mutants` in CI runs the engine's rows only. |
+| Coder proofs bounded | The unbounded proofs of the coder's slice queues, record buffer slots and arithmetic coder tokens did not close in five to eight minutes, so `make formal` runs them bounded at 40, 72 and 14 cycles, too short to reach a full queue or more than one record. |
+| Open review findings | Four cases of the review of this release's changes are open in the specification (design review, Table 6, rows 35 to 38): the cycle of a misplaced MB's abort differs by one between the interface and microarchitecture chapters, the closing cycle of a picture is not tied to a port transfer, and the priority is not stated for a stray of another stream whose picture is still open or of a disabled stream while a picture is entering. No test covers them yet. |
+| Sign-off runs | KLayout's DRC did not finish on any unit, because the deck's latch-up rule ran for over 80 minutes on tq_ipred. LVS cannot run for ASAP7 with the installed tools, because neither the stock flow nor the kit has an LVS deck for KLayout, Magic or Netgen. The deck cannot see inside the RAM macros or the unit pins on datatype 251, and on test shapes it missed 10 nm gaps between 18 nm wires on M1 to M3. Gate-level runs are zero-delay. |
+| CI time | `.ci/run` took about 49 minutes on a clean clone (37.5 minutes to the end of the proofs, then coverage), over the half hour aimed at. The engine's tests, the Verilator builds of both testbenches, the coder's proofs and the mutant runs take most of it. |
+| Port reference register | The port delays count from the first register that the timer lists. The units have no clock gate, so every register sits at a leaf of one balanced tree, but a register behind a gate would make every port of its unit late by the gate's delay. |
+| Test weaknesses | The fetch cancel and the held-back stage-1 abort are reached only by `tb_regs`. `tb_pre` no longer checks the descriptor fields, which tq_regs now takes from the source buffer. The saturation of the stage-2 cycle counter is checked by an assertion but never reached. The coder's synthetic records are decoded by ffmpeg without a pixel comparison, an APB abort is never issued in the same cycle as a record beat, the bytes of a cut NAL unit after its start code are not checked, the joined test runs clean traffic only (no reset, abort or error) and three of the eight streams, and no clip reaches the bin-count limit, which only synthetic records test. The scoreboard decides a misplaced MB at its descriptor, while its abort comes a cycle later, so a stray in the exact cycle its picture closes could be misjudged; no run has hit this. |
 | Waived deliberate test bugs | m14 (the marker count at which descriptors are held, which the specification does not fix) and m46 (a reset value that every launch overwrites before it is read, which the equivalence checker cannot prove because it compares next-state logic under reset). |
-| A misplaced MB sets CAND_MISSING | A malformed MB of another stream that is dropped can also set CAND_MISSING; the specification leaves this open. |
-| Flop copies merged in synthesis | Synthesis merges a flop that always equals another, so the stage-2 slot copies of tq_pre (`s2_slot_*_q`) reach the netlist as one flop, `s2_slot_ws_q`, and do not split the select fan-out as intended (-391 ps before repair). Keeping them would need a synthesis setting that also keeps constant registers, which was not tried. |
-| Fetch restart reached only by the unit bench | A new start in the slot whose working set is still being fetched cancels that fetch (design review, Table 5, row 27). `table_traffic` cuts pictures after one MB but the next MB still starts 78 to 80 cycles later, after the fetch has ended, so only `tb_regs` reaches the cancel. |
-| Held-back stage-1 abort reached only by the unit bench | A stage-1 abort request that meets an ABORT write waits a cycle and keeps the generation of the cycle it was raised in. Only `tb_regs` (`test_restart_abort`) and the bound checker reach this case. |
-| New stage-1 abort path | A misplaced or restarting descriptor now raises its abort in the cycle it is taken, which adds a path from the source buffer through stage 1 into the open-picture registers of tq_regs (-162 ps before repair in a synthesis of that change). |
-| Banks of aborted MBs unchecked | The scoreboard leaves a bank that only aborted MBs hold out of its reject check, because the cycle in which the engine drops them is not visible at the ports. A bank released too early by an aborted MB that had started its packet would not be caught. |
-| A stray MB of a closed picture waits for a group | A misplaced MB whose picture has already closed is dropped only when a candidate group arrives for it, as before. |
-| Router DRC of tq_cost | On the RTL of commit b2946d2 the detailed router leaves 100 cut-spacing violations on V3 and V4 at one edge of the tq_cost die, all on the pool write-back inputs that pass straight through to outputs (`make pnr-unit UNIT=tq_cost`). A larger die moved them to another edge and left 74. |
-| Area | The pool holds about 77,000 flops and the working set about 14,000, as the microarchitecture specifies. |
+| Area | The pool holds about 77,000 flops and the working set about 21,000, as the microarchitecture specifies. |
