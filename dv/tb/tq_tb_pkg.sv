@@ -38,5 +38,7 @@ package tq_tb_pkg;
   `include "tq_tb_tests_table.svh"
   `include "tq_tb_tests_probe.svh"
   `include "tq_tb_tests_err.svh"
+  `include "tq_tb_tests_wide.svh"
+  `include "tq_tb_tests_race.svh"
 
 endpackage

@@ -852,6 +852,8 @@ class tq_tests;
           "group_window", "abort_burst", "abort_tail":
       tq_probe_tests::launch(env, name);
       "stray_closed", "cand_missing_rule", "abort_bank_race": tq_err_tests::launch(env, name);
+      "wide_256":       tq_wide_tests::launch(env, name);
+      "abort_stray_race": tq_race_tests::launch(env, name);
       "zero_cand":      zero_cand();
       "regs":           regs();
       "reset_mid":      reset_mid();

@@ -46,6 +46,7 @@ class tqc_tests;
       "regs":         t_regs();
       "reset_mid":    t_reset_mid();
       "rand_init":    t_rand_init();
+      "wide_256":     t_wide_256();
       default: tqc_report::fail({"unknown test '", name, "'"});
     endcase
   endtask
@@ -230,6 +231,10 @@ class tqc_tests;
         env.perf.report($sformatf("%s QP %0d", p ? "P" : "I", qps[q]),
                         4 * (env.nmon.beats - bytes_before), group.size());
       end
+  endtask
+
+  task t_wide_256();
+    tqc_report::fail("wide_256 is not written yet");
   endtask
 
   // ---------------------------------------------------------------------------
