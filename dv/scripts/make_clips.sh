@@ -24,6 +24,12 @@ clips=(
   "noise       nullsrc=size=64x48:rate=25,geq=lum='random(1)*255':cb=128:cr=128 64x48  3 0"
 )
 
+# The widest picture, two MB rows
+clips+=(
+  "testsrc2    testsrc2=size=4096x32:rate=25                                    4096x32 2 0"
+  "mandelbrot  mandelbrot=size=4096x32:rate=25                                  4096x32 2 0"
+)
+
 # Held-out clips of dv/tests/ratio_holdout.list, never used to choose thresholds
 clips+=(
   "testsrc2    testsrc2=size=64x48:rate=25                                      64x48  3 40"
