@@ -57,7 +57,16 @@ module tq_pre_chk (
     input logic [  1:0] drain_done,
     input logic         s2_ptr_q,
     input logic         pre_s2_slot_ws,
-    input logic [  1:0] spp_done
+    input logic [  1:0] spp_done,
+    input logic         cur_resp,
+    input logic         cur_abort,
+    input logic [  7:0] mb_x_q,
+    input logic [  7:0] mb_y_q,
+    input logic [  8:0] regs_rsp_width,
+    input logic [  7:0] regs_rsp_height,
+    input logic [  7:0] cur_next_x_q,
+    input logic [  7:0] cur_next_y_q,
+    input logic         cur_done_q
 );
 
   // ---------------------------------------------------------------------------
@@ -168,6 +177,28 @@ module tq_pre_chk (
   cover property (@(posedge clk) disable iff (!rst_n) pre_desc_valid && desc_origin && cur_open);
   c_misplaced_open :
   cover property (@(posedge clk) disable iff (!rst_n) pre_desc_valid && desc_bad && !cur_open);
+
+  // ---------------------------------------------------------------------------
+  // Expected position
+  // ---------------------------------------------------------------------------
+  wire row_last = (int'(mb_x_q) + 1 == int'(regs_rsp_width));
+  wire pic_last = row_last && (int'(mb_y_q) + 1 == int'(regs_rsp_height));
+
+  // The MB after the last column is column 0 of the next row, at every width up to 256
+  a_next_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cur_resp && !cur_abort |=> cur_next_x_q == $past(
+      row_last ? 8'd0 : mb_x_q + 8'd1
+  ) && cur_next_y_q == $past(
+      row_last ? mb_y_q + 8'd1 : mb_y_q
+  ) && cur_done_q == $past(
+      pic_last
+  ))
+  else $error("next expected position is not the raster successor of the MB");
+
+  c_row_end_widest :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cur_resp && !cur_abort && row_last && regs_rsp_width == 9'd256 && !pic_last);
 
   // ---------------------------------------------------------------------------
   // Slot ring
@@ -322,7 +353,16 @@ bind tq_pre tq_pre_chk u_tq_pre_chk (
     .drain_done          (drain_done),
     .s2_ptr_q            (s2_ptr_q),
     .pre_s2_slot_ws      (pre_s2_slot_ws),
-    .spp_done            (spp_done)
+    .spp_done            (spp_done),
+    .cur_resp            (cur_resp),
+    .cur_abort           (cur_abort),
+    .mb_x_q              (mb_x_q),
+    .mb_y_q              (mb_y_q),
+    .regs_rsp_width      (regs_rsp_width),
+    .regs_rsp_height     (regs_rsp_height),
+    .cur_next_x_q        (cur_next_x_q),
+    .cur_next_y_q        (cur_next_y_q),
+    .cur_done_q          (cur_done_q)
 );
 
 // -----------------------------------------------------------------------------

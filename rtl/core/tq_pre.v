@@ -505,8 +505,8 @@ module tq_pre (
   // ---------------------------------------------------------------------------
   // Aborted pictures, current picture and internal abort requests
   // ---------------------------------------------------------------------------
-  wire [TQ_MBX_W-1:0] resp_next_x = mb_x_q + 8'd1;
-  wire resp_row_end = ({1'b0, resp_next_x} == regs_rsp_width);
+  wire [TQ_WIDTH_MB_W-1:0] resp_next_x = {1'b0, mb_x_q} + 9'd1;
+  wire resp_row_end = (resp_next_x == regs_rsp_width);
   wire resp_last = resp_row_end & ({1'b0, mb_y_q} + 9'd1 == {1'b0, regs_rsp_height});
   wire       cur_resp = resp_take & mb_in_order_q & (mb_stream_q == cur_stream_q) &
       (mb_tag_q == cur_tag_q);
@@ -557,7 +557,7 @@ module tq_pre (
         if (mb_x_q == 8'd0 && mb_y_q == 8'd0) begin
           cur_checked_q <= ~regs_rsp_drop;
         end
-        cur_next_x_q <= resp_row_end ? 8'd0 : resp_next_x;
+        cur_next_x_q <= resp_row_end ? 8'd0 : resp_next_x[TQ_MBX_W-1:0];
         cur_next_y_q <= resp_row_end ? mb_y_q + 8'd1 : mb_y_q;
         cur_done_q   <= resp_last;
       end

@@ -181,8 +181,9 @@ package tb_pre_pkg;
           mbs.push_back(m);
           prev = m;
 
-          // A descriptor outside the picture, at the end of a row
-          if (x == width[stream] - 1 && $urandom_range(0, 99) < 15) begin
+          // A descriptor outside the picture, at the end of a row. No column lies past the
+          // widest picture in the 8-bit field, so that picture gets none.
+          if (x == width[stream] - 1 && width[stream] < 256 && $urandom_range(0, 99) < 15) begin
             pre_mb o = new_mb(stream, tag, width[stream] + $urandom_range(0, 2), y);
             o.slice = 1'b0;
             o.fault = SRC_OUTSIDE;
@@ -775,11 +776,11 @@ module tb_pre;
   // Test sequence
   // ---------------------------------------------------------------------------
   initial begin
-    automatic int order[$] = '{0, 1, 2, 0, 3, 1, 0, 2, 3, 0, 1, 3, 0};
+    automatic int order[$] = '{0, 1, 2, 0, 3, 1, 4, 0, 2, 3, 0, 1, 3, 0};
     int next_tag[STREAMS];
     model = new();
-    model.width    = '{4, 5, 4, 6, 4, 4, 4, 4};
-    model.height   = '{2, 2, 1, 2, 1, 1, 1, 1};
+    model.width    = '{4, 5, 4, 6, 256, 4, 4, 4};
+    model.height   = '{2, 2, 1, 2, 2, 1, 1, 1};
     model.ptype    = '{1, 0, 1, 1, 1, 1, 1, 1};
     model.disabled = '{0, 0, 1, 0, 0, 0, 0, 0};
     foreach (next_tag[s]) next_tag[s] = $urandom_range(0, 15);
