@@ -842,6 +842,17 @@ Stage-1 abort                tq_regs, tq_pre, tq_regs,       20, 35, 20, 25
                              tq_pre
 ============================ =============================== ======================
 
+A unit input wired straight to an engine input has the budgets of the engine
+port, a maximum of 40% and a minimum of 5% as in the whole-design
+constraints, so the unit layout times it no looser than the surrounding pipe
+does. These are the APB inputs of tq_regs, the output ready inputs of tq_out
+and ``instance_id`` of tq_out and tq_cost. The engine outputs driven straight
+by a unit port (``irq``, ``prdata``, ``pready`` and ``pslverr`` of tq_regs,
+``m_rec_*`` and ``m_pix_*`` of tq_out) keep the default 65%, which is tighter
+than the engine's output delay of 40%. Every unit takes ``rst_n`` from the
+flop of the reset synchronizer, not from the engine port, so it keeps the
+default shares.
+
 Table 17 gives the maximum port delays, as shares of the period, that differ
 from the default of 35% on inputs and 65% on outputs. Ports are named as the
 unit names them (tq_regs takes ``pre_s2_slot_ws`` of tq_pre on its port
@@ -857,6 +868,7 @@ tq_out    out_rd_*, out_px_*, out_mk_hold                      ..     80
 tq_out    pool_rd_*, pool_px_*                                 65     ..
 tq_out    regs_abort_valid                                     20     ..
 tq_out    out_h_ready                                          ..     35
+tq_out    m_rec_tready, m_pix_tready, instance_id              40     ..
 tq_pool   out_rd_*, out_px_*, cost_wb_lbuf, cost_wb_cbuf       20     ..
 tq_pool   pool_rd_*, pool_px_*, pool_wb_*                      ..     35
 tq_pool   pool_la_*, pool_lb_*, pool_cb_*                      ..     80
@@ -872,6 +884,7 @@ tq_cost   cost_mb_abort                                        ..     70
 tq_cost   pre_s2_valid                                         45     ..
 tq_cost   out_h_ready                                          65     ..
 tq_cost   cost_mb_start_next                                   ..     30
+tq_cost   instance_id                                          40     ..
 tq_inter  pool_lb_*, pool_cb_*                                 20     ..
 tq_inter  cost_mb_abort                                        30     ..
 tq_inter  inter_lb_take, inter_cb_take                         ..     30
@@ -888,6 +901,7 @@ tq_regs   pre_s2_slot, pre_dq_*, pre_desc_valid,               65     ..
           pre_desc_slice
 tq_regs   pre_abort_valid                                      55     ..
 tq_regs   regs_abort_ack                                       ..     25
+tq_regs   psel, penable, pwrite, paddr, pwdata, pstrb, pprot   40     ..
 tq_pre    pre_s2_abort                                         ..     85
 tq_pre    pre_s1_*                                             ..     80
 tq_pre    inter_src_blk, cost_src_blk, cost_spp_blk,           20     ..

@@ -114,5 +114,27 @@ if {[dict exists $budgets $unit]} {
   }
 }
 
+# -----------------------------------------------------------------------------
+# Engine ports
+# -----------------------------------------------------------------------------
+# A unit input wired straight to an engine input gets the engine's budgets
+# (40% maximum, 5% minimum), to avoid timing it looser than the surrounding
+# pipe's contract. The engine outputs that a unit drives straight (irq,
+# prdata, pready, pslverr, m_rec_*, m_pix_*) keep the default 65%, which is
+# tighter than the engine's 40% output delay. Every unit's rst_n comes from
+# the reset synchronizer's flop, not from the engine's port, so it keeps the
+# default shares.
+set engine_inputs {
+  tq_regs {psel penable pwrite paddr pwdata pstrb pprot}
+  tq_out  {m_rec_tready m_pix_tready instance_id}
+  tq_cost {instance_id}
+}
+
+if {[dict exists $engine_inputs $unit]} {
+  set ports [get_ports [dict get $engine_inputs $unit]]
+  set_input_delay -max [expr {0.40 * $clk_period}] -clock clk -reference_pin $ref_pin $ports
+  set_input_delay -min [expr {0.05 * $clk_period}] -clock clk -reference_pin $ref_pin $ports
+}
+
 set_load 2.0 $out_ports
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $in_ports
