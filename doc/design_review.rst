@@ -243,15 +243,16 @@ Table 5. Review of the four-lane table RAM.
 
 The changes of this release that touch the architecture (the budget rule
 between units of microarchitecture Section 5.1, the registered stage-2 views
-of the working set and the neighbor context, the write-back route from
-tq_pool to tq_nbr, and the rules for misplaced MBs and ``CAND_MISSING``)
-were reviewed after they were written into the specification, by a reviewer
-who read only the requirements and the specification. Table 6 lists the
-findings. Rows 29 to 33 were fixed in the specification and the constraint
-file. The reviewer worked row 34 from the specification text, and a reading
-of the slot handling of tq_pre and tq_cost showed that the RTL has no such
-race. Rows 35 to 38 are open and stand in the
-README's known issues.
+of the working set and the neighbor context, the write-back route from tq_pool
+to tq_nbr, and the rules for misplaced MBs and ``CAND_MISSING``) were reviewed
+after they were written into the specification, by a reviewer who read only
+the requirements and the specification. Table 6 lists the findings. Rows 29 to
+33 were fixed in the specification and the constraint file. The reviewer
+worked row 34 from the specification text, and a reading of the slot handling
+of tq_pre and tq_cost showed that the RTL has no such race. Rows 35 to 38 were
+closed in the interface chapter by stating what the design does, without a
+change to the RTL. No test aims at the cases of rows 36 to 38 yet, which the
+README lists among its known issues.
 
 Table 6. Review of this release's changes.
 
@@ -297,20 +298,20 @@ Table 6. Review of this release's changes.
    * - 35
      - The interface accepts a misplaced MB's abort in the cycle after the descriptor transfer, while the microarchitecture has tq_pre take the descriptor a cycle after the transfer and raise the abort a cycle later, so a stray meeting an ABORT write one cycle later has two outcomes
      - medium
-     - Open: the two chapters must agree on one cycle, checked against the RTL
-     - none yet; a sweep of the ABORT write around a stray is needed
+     - The interface now states what the RTL does: the abort is raised two cycles after the stray descriptor is accepted, so a stray that transfers one cycle before an ABORT write completes meets the APB abort, whose marker leaves first (Section 10)
+     - ``abort_stray_race``
    * - 36
      - A stray MB whose abort lands in the cycle its picture's last beat leaves may or may not produce a marker, because "left both outputs" is not tied to a port transfer
      - medium
-     - Open: define the closing cycle in port terms
-     - none yet
+     - The last MB has left one cycle after the clock edge that transfers the later of its two TLAST beats, and the picture closes then; an abort accepted in that cycle still gives a marker (interface Section 10)
+     - no directed test
    * - 37
      - A stray of another stream whose own picture is still open in stages 2 and 3 while a picture is entering: the interface does not say which picture is aborted
      - medium
-     - Open: state the priority
-     - none yet
+     - While a picture is entering, a misplaced descriptor aborts that picture, and its own open picture is not aborted (interface Section 10)
+     - no directed test
    * - 38
      - A stray of a disabled or uncommitted stream while a picture is entering is both dropped with ``MB_DROPPED`` and misplaced (``SRC_MALFORMED`` and an abort)
      - medium
-     - Open: state which rule wins
-     - none yet
+     - Both rules apply: the MB is dropped with ``MB_DROPPED``, and it is misplaced, so it sets ``SRC_MALFORMED`` and aborts the entering picture (interface Section 10)
+     - no directed test

@@ -146,6 +146,8 @@ names another stream or picture while a picture is unfinished, is misplaced,
 and its packet is malformed too. A (0,0) descriptor that arrives while
 another picture is still entering is a restart. It sets ``SRC_MALFORMED``,
 aborts that picture and starts its own (Section 10), and its MB is encoded.
+An aborted picture is no longer entering, so a (0,0) descriptor after its
+abort starts its picture without ``SRC_MALFORMED``.
 A malformed packet sets ``SRC_MALFORMED`` and aborts the
 current picture as an ABORT command would (Section 10). A descriptor outside
 its bank's picture size is dropped and flagged the same way.
@@ -200,8 +202,11 @@ Stage 1 pairs each group with its MB by stream, picture tag and position:
 
 Groups do not wait for an MB to leave when they can bind to none. While no MB
 is waiting for its group, the group at the head of the input is consumed and
-discarded at once when its picture has been aborted, or when its tag is one
-to six behind the latest picture tag started by its stream (modulo 16). Such
+discarded at once when it names the latest picture started by its stream and
+that picture has been aborted, or when its tag is one to six behind the latest
+picture tag started by its stream (modulo 16). The record of the aborted
+picture ends at the stream's next picture start, after which the
+one-to-six-behind rule applies. Such
 a group stays stale through the next picture start of its stream, so every
 MB that is not dropped gets the same outcome as when the next MB discards the
 group. Every other group waits for the next MB, a group seven behind
@@ -228,7 +233,9 @@ NOCAND and in I pictures).
 ===============
 
 Every MB produces one record of 56 beats with TLAST on beat 55. Beat 0 is the
-header of Table 5. Fields that do not apply to the MB type are zero.
+header of Table 5. Fields that do not apply to the MB type are zero. Bits
+71:69 and 127:104 of the record header, bits 127:120 of beats 2 and 4, bits
+127:112 of beat 3 and bits 127:36 of pixel beat 0 (Section 7) are zero.
 
 Table 5. Record header (beat 0).
 
@@ -260,7 +267,8 @@ Table 6. Record flags.
 ==== ============== =========================================================
 Bit  Name           Meaning
 ==== ============== =========================================================
-0    NOCAND         no group bound (missing, later or malformed): intra-only
+0    NOCAND         intra-only: no group bound, or the bound group had wrong
+                    framing
 1    IGNORED        candidates of an I picture were ignored
 ==== ============== =========================================================
 
@@ -332,7 +340,8 @@ addresses are ignored with PSLVERR and set ``BAD_ADDRESS``. Write-only
 registers read as zero without an error. PSTRB must be all ones on every
 write. A write with any strobe low is ignored with PSLVERR and sets
 ``BAD_ADDRESS`` only. Bank scalars reset to zero and their fields are not
-range-checked. The performance counters saturate at 2^32 - 1.
+range-checked. Bits outside the fields of Table 11 are not stored and read
+as zero. The performance counters saturate at 2^32 - 1.
 
 Table 9. Global registers.
 
@@ -462,8 +471,10 @@ the shadow would be accepted. Reads are never rejected.
 
 A write to ``S_COMMIT`` while a commit of the stream is already pending is
 ignored and sets ``COMMIT_IGNORED``, without PSLVERR. Writing ``S_COMMIT``
-with bit 0 clear does nothing. A write is accepted or rejected in the first
-cycle of its access phase and takes effect when the transfer completes.
+with bit 0 clear does nothing. A bank write is accepted or rejected in the
+first cycle of its access phase. The register file acts on every write one
+cycle after the clock edge that completes its transfer, and Table 14 orders
+the writes against a picture start of their stream.
 
 9.3 Streams without a bank
 --------------------------
@@ -477,11 +488,14 @@ dropped because ``ENABLE`` is 0.
 10 Abort
 ========
 
-Writing ``ABORT`` names a stream and a picture tag. A picture is open from
-the acceptance of its (0,0) descriptor until its last MB has left both
-outputs, or until it is aborted, whether or not any MB of it is in the
-stages. An abort that names no open picture is ignored and sets
-``ABORT_IGNORED``.
+Writing ``ABORT`` names a stream and a picture tag. A picture is open from the
+acceptance of its (0,0) descriptor until its last MB has left both outputs, or
+until it is aborted, whether or not any MB of it is in the stages. The last MB
+has left one cycle after the clock edge that transfers the later of the TLAST
+beats of its record and its pixel packet, and the picture closes then. A
+picture whose MBs are dropped because its stream is disabled or has no
+committed bank is never open, so ``STATUS`` and ``PIC_OPEN`` never show it. An
+abort that names no open picture is ignored and sets ``ABORT_IGNORED``.
 
 An accepted abort drops the picture's MBs in stage 1 and stops the stage-2
 MB at its next job boundary. A stage-3 MB none of whose packets has started
@@ -495,34 +509,51 @@ nor malformed.
 
 A packet has started once its first beat has raised TVALID. The abort is
 accepted one cycle after the clock edge that completes the ``ABORT`` write,
-because the register file acts on every write one cycle after its transfer.
-A packet whose TVALID is high within the two cycles that follow the
-completing edge, or earlier, has started. The marker
-leaves on both outputs after the MB in stage 3 has finished or been dropped,
-and before any later MB, so it follows every sent MB of its picture and
-precedes every MB accepted after the abort. It can pass an MB of another
-picture that is still waiting in stage 2. In stage 2 the aborted MB starts
-no new I16 mode, I4 block or inter candidate, lets the jobs in flight finish,
-and leaves without a neighbor write-back or a handoff. An abort accepted in
-the same cycle as a picture start of its stream carries the generation from
-before that start. An abort accepted in the cycle the picture's last MB
-retires gives the complete picture and a marker. An aborted MB is not counted
-in the PERF registers.
+because the register file acts on every write one cycle after its transfer. A
+packet whose TVALID is high within the two cycles that follow the completing
+edge, or earlier, has started. The marker leaves on both outputs after the MB
+in stage 3 has finished or been dropped, and before any later MB, so it
+follows every sent MB of its picture and precedes every MB accepted after the
+abort. It can pass an MB of another picture that is still waiting in stage 2.
+In stage 2 the aborted MB starts no new I16 mode, I4 block or inter candidate,
+lets the jobs in flight finish, and leaves without a neighbor write-back or a
+handoff. An ABORT write that completes no later than the cycle in which a
+(0,0) descriptor of its stream is accepted is taken before that picture start:
+it cannot name the new picture, and its marker carries the generation from
+before the start. An abort accepted in the cycle the picture's last MB leaves
+gives the complete picture and a marker, so an ABORT write that completes no
+later than the edge that transfers the later of that MB's two TLAST beats
+gives a marker, and one that completes later is ignored. An aborted MB is not
+counted in the PERF registers.
 
-A malformed source packet (Section 4) raises the same abort internally for
-the picture that is entering, or for the packet's own picture when it is
-still open, and never sets ``ABORT_IGNORED``. A packet of the wrong length
-raises it after its last beat is taken. A misplaced descriptor raises it in
-the cycle after the descriptor is accepted, and the abort is accepted in that
+A malformed source packet (Section 4) raises the same abort internally for the
+picture that is entering, or for the packet's own picture when it is still
+open, and never sets ``ABORT_IGNORED``. A packet of the wrong length raises it
+when its MB leaves stage 1, after the MB's candidate group has been taken. The
+abort is accepted three cycles after the clock edge that transfers the
+packet's last beat, or four cycles after the edge that transfers the last beat
+of the MB's candidate group (or of the header that shows it has none, Section
+5), whichever is later. It is a cycle later when stage 1 releases or drops a
+stage-2 MB in that cycle, and it waits while another internal abort waits. A
+misplaced descriptor raises it two cycles after the descriptor is accepted,
+and the abort is accepted then unless an ABORT write is accepted in the same
 cycle. A picture that has entered completely is therefore aborted by a stray
-MB of its own only if the picture is still open one cycle after the stray
-descriptor is accepted. A (0,0) descriptor
-that arrives while another picture is still entering aborts that picture and
-then starts its own. Its abort is accepted in the cycle of that picture
-start, so the markers of the cut picture carry the generation from before the
-start, whether or not the start takes a commit. An internal abort that meets
-an ABORT write accepted in the same cycle is accepted one cycle later, and
-keeps the generation of the cycle in which it was raised.
+MB of its own only if the picture is still open two cycles after the stray
+descriptor is accepted. A picture is entering from the acceptance of its (0,0)
+descriptor until the descriptor of its last MB is accepted or the picture is
+aborted. While a picture is entering, a misplaced descriptor aborts that
+picture, whichever stream and picture it names, and its own picture is not
+aborted even when it is still open in stages 2 and 3. When no picture is
+entering, it aborts its own picture if that picture is open. A misplaced
+descriptor of a stream that is disabled or has no committed bank is both
+dropped and misplaced: it sets ``MB_DROPPED`` and ``SRC_MALFORMED`` and raises
+the abort as above. A (0,0) descriptor that arrives while another picture is
+still entering aborts that picture and then starts its own. Its abort is
+accepted in the cycle of that picture start, so the markers of the cut picture
+carry the generation from before the start, whether or not the start takes a
+commit. An internal abort that meets an ABORT write accepted in the same cycle
+is accepted one cycle later, and keeps the generation of the cycle in which it
+was raised.
 
 11 Errors
 =========
@@ -537,7 +568,9 @@ Table 13. Error flags.
 Bit  Name              Event
 ==== ================= ======================================================
 0    CAND_IGNORED      candidates in an I picture were ignored
-1    CAND_MISSING      an MB was decided intra-only with no group bound
+1    CAND_MISSING      an MB was decided intra-only with no group bound (a
+                       bound group with wrong framing sets ``CAND_FRAMING``
+                       only)
 2    CAND_FRAMING      a bound group had wrong framing
 3    SRC_MALFORMED     a source packet was malformed
 4    MB_DROPPED        an MB of a disabled or uncommitted stream was dropped
@@ -560,13 +593,17 @@ accepted.
 ======================
 
 Table 14 gives the outcome wherever two requests meet on one address or
-resource in the same cycle.
+resource in the same cycle, and where a write meets a picture start of its
+stream in neighboring cycles.
 
 Table 14. Outcomes of concurrent requests.
 
 ============================================ ================================
 Case                                         Outcome
 ============================================ ================================
+``S_COMMIT`` or ``S_CTRL`` write completes   the picture start sees the
+in a cycle before the stream's (0,0)         commit or the new ENABLE
+descriptor is accepted
 ``S_COMMIT`` write completes in the cycle    the picture start does not see
 the stream's (0,0) descriptor is accepted    the commit; it takes effect at
                                              the next picture start
@@ -574,8 +611,20 @@ Bank write completes in the cycle a          the pending commit already
 picture start takes its commit               rejects the write
 Bank write while the bank is referenced by   rejected, whatever the MB's
 an MB in flight                              stage
-``S_CTRL`` write in the cycle of a picture   the picture samples the old
-start                                        ENABLE
+``S_CTRL`` write completes in the cycle the  the picture samples the old
+stream's (0,0) descriptor is accepted        ENABLE
+Bank write whose access phase begins in the  decided before the start, so
+cycle the stream's (0,0) descriptor is       rejected while the commit is
+accepted                                     pending; one whose access phase
+                                             begins a cycle later is decided
+                                             after the start
+``ABORT`` write completes in the cycle the   taken before the start: an older
+stream's (0,0) descriptor is accepted        open picture gets a marker with
+                                             the generation from before the
+                                             start; the tag of the new
+                                             picture is ignored with
+                                             ``ABORT_IGNORED`` and the picture
+                                             is coded in full
 APB access to the table RAM while stage 1    APB goes first; the fetch
 fetches an MB's working set                  waits; PREADY rises as for an
                                              idle engine
