@@ -263,9 +263,10 @@ time-out.
 
 A slice ends at the MB before the next ``slice_start`` record of its picture,
 or at the picture's last MB. A slice whose entry is marked ``LAST_SLICE`` and
-is followed by another slice start cuts the picture with ``ORDER``. A picture
-whose last MB ends a slice not marked ``LAST_SLICE`` completes normally and
-sets ``LAST_MISMATCH``.
+is followed by another slice start cuts the picture with ``ORDER`` before that
+slice start binds, so the slice start takes no entry. A picture whose last MB
+ends a slice not marked ``LAST_SLICE`` completes normally and sets
+``LAST_MISMATCH``.
 
 5.3 Discards
 ------------
@@ -480,8 +481,16 @@ Bit  Name              Event
 10 Concurrent requests
 ======================
 
-Table 11 gives the outcome wherever two requests meet on one entry or
-resource in the same cycle.
+Table 11 gives the outcome wherever two requests meet on one entry or resource
+in the same cycle. Those cycles are tied to the ports as follows, counted from
+a clock edge in the same way as the APB abort, which is taken one cycle after
+the edge that completes its write (Section 7.2). A slice-start record binds
+three cycles after the edge that transfers its beat 55, and the last record of
+a picture closes the picture four cycles after that edge, when nothing delays
+them. Both are later by the cycles the record waits for a free slot of the
+record buffer, by a cycle for each sequencer read that meets a beat of the
+record, and, for a bind, by the time the record waits for an entry (Section
+5.2). A ``PUSH`` is visible to binding from the cycle after it completes.
 
 Table 11. Outcomes of concurrent requests.
 
