@@ -28,7 +28,14 @@ module tq_nbr_chk #(
     input logic             ram_free,
     input logic             line_en,
     input logic [      7:0] line_addr,
-    input logic [      7:0] wb_x_q
+    input logic [      7:0] wb_x_q,
+    input logic [      7:0] pre_s1_mbx,
+    input logic [      7:0] pre_s1_mby,
+    input logic [      8:0] pre_s1_width,
+    input logic [      7:0] fe_x_q,
+    input logic [      1:0] forward_c,
+    input logic [      7:0] slot_mbx0,
+    input logic [      7:0] slot_mbx1
 );
 
   // low at the first edge after a reset, so $past never reaches into it
@@ -90,6 +97,36 @@ module tq_nbr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (fe_read_top || fe_read_topright || fe_read_topleft) |-> ram_free)
   else $error("fetch read while the write-back owns the stores");
+
+  // ---------------------------------------------------------------------------
+  // Right edge
+  // ---------------------------------------------------------------------------
+  // Column positions are 8 bits wide, so column 255 plus one reads as column 0. These state
+  // the edge rules in integers, where nothing wraps.
+  a_no_topright_last_column :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pre_s1_start && int'(pre_s1_mbx) + 1 >= int'(pre_s1_width) |-> !avail_c)
+  else $error("top-right neighbor available at the last column");
+
+  a_fetch_columns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!fe_read_top || int'(line_addr) == int'(fe_x_q)) &&
+      (!fe_read_topright || int'(line_addr) == int'(fe_x_q) + 1) &&
+      (!fe_read_topleft || int'(line_addr) == int'(fe_x_q) - 1))
+  else $error("fetch read outside the columns above the MB");
+
+  a_forward_topright :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!forward_c[0] || int'(wb_x_q) == int'(slot_mbx0) + 1) &&
+      (!forward_c[1] || int'(wb_x_q) == int'(slot_mbx1) + 1))
+  else $error("write-back forwarded as top-right to an MB it is not above and right of");
+
+  c_last_column_widest :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pre_s1_start && pre_s1_width == 9'd256 && pre_s1_mbx == 8'd255 && pre_s1_mby != 8'd0);
+  c_topright_widest :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pre_s1_start && pre_s1_width == 9'd256 && pre_s1_mbx == 8'd254 && avail_c);
 
   // ---------------------------------------------------------------------------
   // Fetch completion
@@ -183,5 +220,12 @@ bind tq_nbr tq_nbr_chk #(
     .ram_free        (ram_free),
     .line_en         (line_en),
     .line_addr       (line_addr),
-    .wb_x_q          (wb_x_q)
+    .wb_x_q          (wb_x_q),
+    .pre_s1_mbx      (pre_s1_mbx),
+    .pre_s1_mby      (pre_s1_mby),
+    .pre_s1_width    (pre_s1_width),
+    .fe_x_q          (fe_x_q),
+    .forward_c       (forward_c),
+    .slot_mbx0       (slot_mbx_q[0]),
+    .slot_mbx1       (slot_mbx_q[1])
 );
