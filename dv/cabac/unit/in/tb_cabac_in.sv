@@ -643,7 +643,7 @@ module tb_cabac_in;
     pick(s, t);
     wait_queue(s);
     send_record(header(0, s, t, 0, 0, 4, 30, 1, 0, 0, 0, 0), 4, 0);
-    while (!(in_bind_valid && in_bind_stream == s) && guard < 100000) begin
+    while (!(in_bind_valid && in_bind_stream == s && in_bind_tag == t) && guard < 100000) begin
       @(posedge clk);
       guard++;
     end
