@@ -635,6 +635,49 @@ module tb_cabac_in;
     if (fault == 13) send_marker(s, t, 1);
   endtask
 
+  // widest picture, slices from column 255 and from column 0
+  int wide_pics[$];
+
+  // With misplace set, (0, y) is sent again after (255, y), where (0, y + 1) is
+  // expected, and no entry is pushed after it.
+  task automatic wide_picture(int rows, bit misplace);
+    localparam int W = 256;
+    int s;
+    int t;
+    int st = $urandom_range(0, 1);
+    int n = W * rows;
+    int fault_row = misplace ? $urandom_range(0, rows - 2) : -1;
+    bit start[];
+    int last_start = 0;
+    bit faulted = 1'b0;
+    pick(s, t);
+    wait_queue(s);
+    wide_pics.push_back({s[2:0], t[3:0], misplace});
+
+    start = new[n];
+    start[0] = 1'b1;
+    for (int y = 0; y < rows; y++) begin
+      start[y*W+W-1] = (y == 0) || ($urandom_range(0, 1) == 1);
+      if (y > 0) start[y*W] = (y == 1) || ($urandom_range(0, 1) == 1);
+    end
+    for (int a = 0; a < n; a++) if (start[a]) last_start = a;
+
+    for (int a = 0; a < n; a++) begin
+      int x = a % W;
+      int y = a / W;
+      int mt = st ? $urandom_range(0, 5) : $urandom_range(4, 5);
+      while (beat_q.size() > 200) @(posedge clk);
+      if (start[a] && !faulted) push_entry(s, t, x, y, st, W, rows, a == last_start);
+      send_record(header(0, s, t, x, y, mt, $urandom_range(0, 51), start[a], st,
+                         {$urandom_range(0, 2), 4'($urandom)}, $urandom_range(0, 3),
+                         $urandom_range(0, 3)), mt, 0);
+      if (y == fault_row && x == W - 1) begin
+        send_record(header(0, s, t, 0, y, mt, $urandom_range(0, 51), 1'b0, st, 0, 0, 0), mt, 0);
+        faulted = 1'b1;
+      end
+    end
+  endtask
+
   // a slice start with no queued entry, ended by an APB abort
   task automatic waiting_picture();
     int s;
@@ -663,9 +706,12 @@ module tb_cabac_in;
 
   initial begin
     int pictures;
+    int wide_rows;
     int model_pics[$];
     pictures = 60;
+    wide_rows = 2;
     void'($value$plusargs("PICTURES=%d", pictures));
+    void'($value$plusargs("WIDE_ROWS=%d", wide_rows));
     for (int s = 0; s < 8; s++) last_tag[s] = $urandom_range(0, 15);
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -676,7 +722,15 @@ module tb_cabac_in;
       r = $urandom_range(0, 99);
       src_gap = $urandom_range(0, 1) ? 0 : $urandom_range(0, 60);
       seq_gap = $urandom_range(0, 1) ? 2 : $urandom_range(0, 120);
-      if (r < 45 || p == pictures - 1) picture(0);
+
+      // widest pictures first, at a pace that keeps a full-size one short
+      if (p < 2) begin
+        src_gap = $urandom_range(0, 10);
+        seq_gap = $urandom_range(2, 8);
+      end
+      if (p == 0) wide_picture(wide_rows, 1'b0);
+      else if (p == 1 && wide_rows > 1 && pictures > 2) wide_picture(wide_rows, 1'b1);
+      else if (r < 45 || p == pictures - 1) picture(0);
       else if (r < 95) picture($urandom_range(1, 13));
       else waiting_picture();
     end
@@ -701,6 +755,9 @@ module tb_cabac_in;
       check(rtl_pics[k] == model_pics[k], $sformatf(
             "picture %0d ended as %h, model %h", k, rtl_pics[k], model_pics[k]));
     foreach (entry_owed[k]) check(entry_owed[k] == 0, $sformatf("entry %0d not carried", k));
+    foreach (wide_pics[k])
+      check(k < model_pics.size() && model_pics[k] == wide_pics[k], $sformatf(
+            "widest picture %0d should end as %h in the model", k, wide_pics[k]));
     check((err_seen & 11'h5E8) == (model.err & 11'h5E8), $sformatf(
           "flags %h, model %h", err_seen & 11'h5E8, model.err & 11'h5E8));
     $display("tb_cabac_in: %0d pictures, %0d MBs coded by the model", pictures, model.mbs_coded);
