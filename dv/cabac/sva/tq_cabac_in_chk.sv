@@ -50,7 +50,13 @@ module tq_cabac_in_chk (
     input logic [ 2:0] alloc_stream,
     input logic [ 3:0] alloc_tag,
     input logic [ 7:0] alloc_x,
-    input logic [ 7:0] alloc_y
+    input logic [ 7:0] alloc_y,
+    input logic        alloc_cut,
+    input logic        alloc_pic_last,
+    input logic [ 8:0] pic_width,
+    input logic [ 7:0] pic_height,
+    input logic [ 7:0] next_x,
+    input logic [ 7:0] next_y
 );
 
   localparam logic [2:0] ST_COMMIT = 3'd4;
@@ -241,6 +247,43 @@ module tq_cabac_in_chk (
                    {in_mb_stream, in_mb_tag, in_mb_x, in_mb_y} == model_mb[0])
   else $error("slot %0d presented out of allocation order", in_mb_slot);
 
+  // ---------------------------------------------------------------------------
+  // Raster position at every width
+  // ---------------------------------------------------------------------------
+  // The next column is formed in nine bits, so that column 255 ends a row of
+  // 256 MBs.
+  logic       mb_taken;
+  logic [8:0] column_next;
+  logic       row_end;
+  logic       taken_q;
+  logic [7:0] expect_x_q;
+  logic [7:0] expect_y_q;
+
+  assign mb_taken    = alloc_go && !alloc_aux && !alloc_cut;
+  assign column_next = {1'b0, alloc_x} + 9'd1;
+  assign row_end     = (column_next == pic_width);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) taken_q <= 1'b0;
+    else taken_q <= mb_taken;
+  end
+
+  always_ff @(posedge clk) begin
+    if (mb_taken) begin
+      expect_x_q <= row_end ? 8'd0 : column_next[7:0];
+      expect_y_q <= alloc_y + 8'(row_end);
+    end
+  end
+
+  a_next_position :
+  assert property (taken_q |-> (next_x == expect_x_q) && (next_y == expect_y_q))
+  else $error("next MB (%0d,%0d), expected (%0d,%0d)", next_x, next_y, expect_x_q, expect_y_q);
+
+  a_last_at_corner :
+  assert property (mb_taken |-> alloc_pic_last == (row_end &&
+                                                   ({1'b0, alloc_y} + 9'd1 == {1'b0, pic_height})))
+  else $error("last MB of the picture marked %0d at (%0d,%0d)", alloc_pic_last, alloc_x, alloc_y);
+
   c_cut_slot :
   cover property (in_mb_valid && in_mb_cut && se_mb_done);
   c_read_stall :
@@ -298,5 +341,11 @@ bind tq_cabac_in tq_cabac_in_chk u_tq_cabac_in_chk (
     .alloc_stream     (alloc_stream),
     .alloc_tag        (alloc_tag),
     .alloc_x          (hdr_x),
-    .alloc_y          (hdr_y)
+    .alloc_y          (hdr_y),
+    .alloc_cut        (alloc_cut),
+    .alloc_pic_last   (u_slots.alloc_pic_last),
+    .pic_width        (pic_width_q),
+    .pic_height       (pic_height_q),
+    .next_x           (next_x_q),
+    .next_y           (next_y_q)
 );

@@ -13,6 +13,8 @@ module tq_cabac_nbr_chk (
     input logic        in_mb_slice_first,
     input logic [ 7:0] in_mb_x,
     input logic [ 7:0] in_mb_y,
+    input logic [ 7:0] in_mb_first_x,
+    input logic [ 7:0] in_mb_first_y,
     input logic        nbr_ctx_valid,
     input logic        nbr_skip,
     input logic [ 1:0] nbr_skip_ctx,
@@ -96,6 +98,15 @@ module tq_cabac_nbr_chk (
                    (nbr_cbpc_b == 2'd0) && (nbr_mvd_b == 24'd0))
   else $error("top context at the top picture edge");
 
+  // In the row below a slice's first row, the MBs left of its first column see
+  // no top neighbor. A slice from column 255 of a 256-MB row is the widest case.
+  a_top_before_slice :
+  assert property (nbr_ctx_valid && ((in_mb_y == in_mb_first_y) ||
+                                     (({1'b0, in_mb_y} == {1'b0, in_mb_first_y} + 9'd1) &&
+                                      (in_mb_x < in_mb_first_x))) |->
+                   (nbr_cbp_b == 2'd0) && (nbr_cbpc_b == 2'd0) && (nbr_mvd_b == 24'd0))
+  else $error("top context of (%0d,%0d) ahead of its slice", in_mb_x, in_mb_y);
+
   a_p1_from_start :
   assert property (valid_p1 |-> $past(se_mb_start))
   else $error("neighbor stage 1 without a start");
@@ -120,6 +131,8 @@ bind tq_cabac_nbr tq_cabac_nbr_chk u_tq_cabac_nbr_chk (
     .in_mb_slice_first(in_mb_slice_first),
     .in_mb_x          (in_mb_x),
     .in_mb_y          (in_mb_y),
+    .in_mb_first_x    (in_mb_first_x),
+    .in_mb_first_y    (in_mb_first_y),
     .nbr_ctx_valid    (nbr_ctx_valid),
     .nbr_skip         (nbr_skip),
     .nbr_skip_ctx     (nbr_skip_ctx),
