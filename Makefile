@@ -53,7 +53,7 @@ cabac-test-one: clips
 
 cabac-perf: clips
 	$(CABAC_TEST_ENV) bash dv/scripts/run_tests.sh $(BUILD)/cabac_perf $(BUILD)/clips 1 perf; \
-	status=$$?; grep -h '^perf ' $(BUILD)/cabac_perf/cabac_perf_s*.log; exit $$status
+	status=$$?; grep -h -e '^perf ' -e '^target: ' $(BUILD)/cabac_perf/cabac_perf_s*.log; exit $$status
 
 # every seed of one top-level test, e.g. make test-one TEST=clip_i
 test-one: clips

@@ -10,6 +10,9 @@
 # their failures are reported but do not fail the run. UNITS_LIST, REGRESS_LIST, TB_F,
 # TB_TOP, JOIN_LIST and VL_LIST name other lists and testbench (the coder's, say), and
 # NAME_PREFIX goes before their test names in the results and known_fail.list.
+# A run with +TARGETS must also print "target: N passed, M failed", which becomes
+# a second result, NAME_target_sSEED; the run's own result comes from its main
+# summary line alone.
 
 set -u
 out=$1
@@ -72,14 +75,36 @@ run_one() {
   timeout 1200 $SIM $SIM_ARGS -f "$fl" $SIM_TOP_OPT "$top" $SIM_SEED_OPT "$seed" $extra $plus \
     >"$log" 2>&1
   rc=$?
-  line=$(grep -E '^([A-Za-z_]+: )?[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
+  line=$(grep -E '^([A-Za-z_]+: )?[0-9]+ passed, [0-9]+ failed' "$log" | grep -v '^target: ' | tail -1)
   p=$(sed -E 's/^([A-Za-z_]+: )?([0-9]+) passed, ([0-9]+) failed.*/\2/' <<<"$line")
   f=$(sed -E 's/^([A-Za-z_]+: )?([0-9]+) passed, ([0-9]+) failed.*/\3/' <<<"$line")
-  if [ $rc -eq 0 ] && [ -n "$line" ] && [ "${f:-1}" -eq 0 ] && [ "${p:-0}" -gt 0 ]; then
+
+  # Cycle targets go to a result of their own. A missing or garbled target
+  # line fails the run as well.
+  target=""
+  missing=""
+  if [[ " $plus " =~ [[:space:]]\+TARGETS[[:space:]] ]] || grep -q '^target: ' "$log"; then
+    tname=${name%_s"$seed"}_target_s$seed
+    tline=$(grep '^target: ' "$log" | tail -1)
+    if [[ $tline =~ ^target:\ ([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]]; then
+      if [ "${BASH_REMATCH[2]}" -eq 0 ] && [ "${BASH_REMATCH[1]}" -gt 0 ]; then
+        target="PASS $tname"
+      else
+        target="FAIL $tname ('$tline') log: $log"
+      fi
+    else
+      missing="no parsable target line"
+      target="FAIL $tname ($missing) log: $log"
+    fi
+  fi
+
+  if [ $rc -eq 0 ] && [ -n "$line" ] && [ "${f:-1}" -eq 0 ] && [ "${p:-0}" -gt 0 ] &&
+    [ -z "$missing" ]; then
     echo "PASS $name"
   else
-    echo "FAIL $name (exit $rc, '${line:-no summary line}') log: $log"
+    echo "FAIL $name (exit $rc, '${line:-no summary line}'${missing:+, $missing}) log: $log"
   fi
+  [ -z "$target" ] || echo "$target"
 }
 export -f run_one
 export OUT=$out
@@ -110,7 +135,8 @@ elif [ -z "$filter" ] && [ -f "$vl_list" ]; then
         +RUNDIR="$vdir/${name}_s$seed" $rest \
         >"$log" 2>&1
       rc=$?
-      if [ $rc -eq 0 ] && grep -qE '^([A-Za-z_]+: )?[1-9][0-9]* passed, 0 failed' "$log"; then
+      if [ $rc -eq 0 ] && grep -E '^([A-Za-z_]+: )?[0-9]+ passed, [0-9]+ failed' "$log" |
+        grep -v '^target: ' | tail -1 | grep -qE '^([A-Za-z_]+: )?[1-9][0-9]* passed, 0 failed'; then
         echo "PASS vl_${prefix}${name}_s$seed"
       else
         echo "FAIL vl_${prefix}${name}_s$seed (exit $rc) log: $log"

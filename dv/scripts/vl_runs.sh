@@ -26,7 +26,8 @@ one() {
   log=$RUNS/$name.log
   key="$STAMP $*"
   if [ "$(cat "$RUNS/$name.stamp" 2>/dev/null)" = "$key" ] && [ -s "$RUNS/$name.dat" ] &&
-    grep -qE "^([A-Za-z_]+: )?[1-9][0-9]* passed, 0 failed" "$log" 2>/dev/null; then
+    grep -E "^([A-Za-z_]+: )?[0-9]+ passed, [0-9]+ failed" "$log" 2>/dev/null | grep -v '^target: ' |
+    tail -1 | grep -qE "^([A-Za-z_]+: )?[1-9][0-9]* passed, 0 failed"; then
     echo "PASS $name (reused)"
     return
   fi
@@ -35,7 +36,8 @@ one() {
   timeout 1200 "$OBJ/tb" +verilator+seed+"$seed" +verilator+coverage+file+"$RUNS/$name.dat" \
     +TEST="$test" +CLIPDIR="$CLIPS" "$@" >"$log" 2>&1
   rc=$?
-  if [ $rc -eq 0 ] && grep -qE "^([A-Za-z_]+: )?[1-9][0-9]* passed, 0 failed" "$log"; then
+  if [ $rc -eq 0 ] && grep -E "^([A-Za-z_]+: )?[0-9]+ passed, [0-9]+ failed" "$log" |
+    grep -v '^target: ' | tail -1 | grep -qE "^([A-Za-z_]+: )?[1-9][0-9]* passed, 0 failed"; then
     echo "$key" >"$RUNS/$name.stamp"
     echo "PASS $name"
   else

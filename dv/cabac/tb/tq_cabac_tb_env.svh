@@ -12,13 +12,19 @@
 // An MB after the first of its slice is timed from the previous MB's end, so
 // its figure includes the wait for its record. A slice start is timed from
 // the later of the previous slice's last bin and the last beat of the
-// slice's first record to the first bin.
+// slice's first record to the first bin. With +TARGETS the per-MB cycle
+// targets are counted apart from the other checks and reported on a line of
+// their own, which the runner turns into a result of its own.
 class tqc_perf;
   virtual tqc_sys_if sys;
   tqc_rec_monitor rmon;
   bit enabled;
   int hdr_bits[$];
   int slice_index;
+  bit separate_targets;
+  bit complete;
+  int target_passed;
+  int target_failed;
 
   int mbs;
   int mb_fails;
@@ -44,6 +50,7 @@ class tqc_perf;
   function new(virtual tqc_sys_if sys, tqc_rec_monitor rmon);
     this.sys  = sys;
     this.rmon = rmon;
+    separate_targets = $test$plusargs("TARGETS");
     clear();
   endfunction
 
@@ -151,8 +158,13 @@ class tqc_perf;
              mbs > 0 ? real'(bytes) / mbs : 0.0, mbs > 0 ? real'(cycles_sum) / mbs : 0.0,
              worst_margin, mb_fails, slices, worst_slice_cycles, worst_slice_margin, slice_fails);
     tqc_report::check(mbs > 0 && slices > 0, {"perf ", name, ": nothing measured"});
-    tqc_report::check(mb_fails == 0, $sformatf("perf %s: %0d MBs over the cycle target", name,
-                                               mb_fails));
+    if (separate_targets) begin
+      target_passed += mbs - mb_fails;
+      target_failed += mb_fails;
+    end else begin
+      tqc_report::check(mb_fails == 0, $sformatf("perf %s: %0d MBs over the cycle target", name,
+                                                 mb_fails));
+    end
     tqc_report::check(slice_fails == 0, $sformatf("perf %s: %0d slice starts over the target",
                                                   name, slice_fails));
     clear();
@@ -265,6 +277,11 @@ class tqc_env;
              sb.compared_units, sb.compared_bytes, sb.zero_word_pics, sb.longest_ff_run);
     $display("model coded %0d MBs, %0d of them skipped, in %0d slices", sb.model.mbs_coded,
              sb.model.mbs_skipped, sb.model.slices_coded);
+    if (perf.separate_targets) begin
+      if (perf.complete)
+        $display("target: %0d passed, %0d failed", perf.target_passed, perf.target_failed);
+      else $display("cycle targets not reported, the run ended before its last picture group");
+    end
     $display("%0d passed, %0d failed", tqc_report::passed, tqc_report::failed);
     if (tqc_report::failed != 0) $error("tb_cabac failed");
     $finish;

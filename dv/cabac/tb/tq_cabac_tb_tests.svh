@@ -147,22 +147,25 @@ class tqc_tests;
                       value));
   endtask
 
-  function bit load_clips();
+  function bit load_clip(int s, string name, int width, int height);
     string dir = "build/clips";
+    void'($value$plusargs("CLIPDIR=%s", dir));
+    clips[s] = new();
+    if (!clips[s].load({dir, "/", name, ".yuv"}, width, height)) begin
+      tqc_report::fail($sformatf("clip %s/%s.yuv could not be read", dir, name));
+      return 0;
+    end
+    open_stream(s, width / 16, height / 16, 1);
+    return 1;
+  endfunction
+
+  function bit load_clips();
     string names[8] = '{"testsrc2_64x48", "testsrc2_96x32", "mandelbrot_96x32",
                         "mandelbrot_80x64", "noise_80x64", "noise_64x48", "testsrc2_64x48",
                         "mandelbrot_80x64"};
     int sizes[8][2] = '{'{64, 48}, '{96, 32}, '{96, 32}, '{80, 64}, '{80, 64}, '{64, 48},
                         '{64, 48}, '{80, 64}};
-    void'($value$plusargs("CLIPDIR=%s", dir));
-    for (int s = 0; s < 8; s++) begin
-      clips[s] = new();
-      if (!clips[s].load({dir, "/", names[s], ".yuv"}, sizes[s][0], sizes[s][1])) begin
-        tqc_report::fail($sformatf("clip %s/%s.yuv could not be read", dir, names[s]));
-        return 0;
-      end
-      open_stream(s, sizes[s][0] / 16, sizes[s][1] / 16, 1);
-    end
+    for (int s = 0; s < 8; s++) if (!load_clip(s, names[s], sizes[s][0], sizes[s][1])) return 0;
     return 1;
   endfunction
 
@@ -231,10 +234,97 @@ class tqc_tests;
         env.perf.report($sformatf("%s QP %0d", p ? "P" : "I", qps[q]),
                         4 * (env.nmon.beats - bytes_before), group.size());
       end
+    env.perf.complete = 1;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // wide_256: pictures 256 MBs wide and two rows high
+  // ---------------------------------------------------------------------------
+  // Slices start at (255,0) and (0,1), and P pictures skip there, so that the
+  // next position, the slice availability and the skip predictor all cross
+  // the row end. Narrow pictures of other streams come in between.
+  function bit edge_skip(tqc_pic pic, int addr);
+    bit [127:0] head = pic.records[addr].beat[0];
+    bit [127:0] motion = pic.records[addr].beat[3];
+    return head[46] && head[38:36] == 3'd0 && head[52:47] == 6'd0 && motion[27:0] == 28'd0;
+  endfunction
+
+  function tqc_pic wide_clip_pic(int s, int n, bit p_pic, int qp, int starts[$]);
+    tqc_pic pic;
+    src.extra_starts = starts;
+    pic = clip_pic(s, n, p_pic, qp);
+    src.extra_starts.delete();
+    return pic;
+  endfunction
+
+  function tqc_pic wide_syn_pic(int s, bit p_pic, int qp, int starts[$], int skips[$]);
+    tqc_pic pic;
+    gen.extra_starts = starts;
+    gen.skip_at = skips;
+    pic = syn_pic(s, p_pic, qp);
+    gen.extra_starts.delete();
+    gen.skip_at.delete();
+    return pic;
+  endfunction
+
   task t_wide_256();
-    tqc_report::fail("wide_256 is not written yet");
+    int row_end[$] = '{255, 256};
+    int col_255[$] = '{255};
+    int row_1[$] = '{256};
+    int edges[$] = '{255, 256, 511};
+    int none[$];
+    int sent[8];
+    int mbs = 0;
+    tqc_pic pics[$];
+    tqc_pic pic;
+
+    if (!load_clip(0, "testsrc2_4096x32", 4096, 32)) return;
+    if (!load_clip(1, "mandelbrot_4096x32", 4096, 32)) return;
+    if (!load_clip(2, "testsrc2_64x48", 64, 48)) return;
+    open_stream(3, 256, 2);
+    open_stream(4, 4, 2);
+    src.mid_start = 0;
+    src.slice_pct = 1;
+    src.qp_spread = 2;
+    gen.slice_pct = 1;
+    gen.skip_pct = 25;
+
+    // I pictures
+    pics.push_back(wide_clip_pic(0, 0, 0, 22, row_end));
+    pics.push_back(syn_pic(4, 0, 28));
+    pics.push_back(wide_syn_pic(3, 0, 26, col_255, edges));
+    pics.push_back(clip_pic(2, 0, 0, 30));
+    pics.push_back(wide_clip_pic(1, 0, 0, 38, row_1));
+
+    // P pictures, with skips at (255,0) and (0,1)
+    pics.push_back(wide_clip_pic(0, 1, 1, 34, row_end));
+    pics.push_back(wide_syn_pic(3, 1, 30, row_end, edges));
+    pics.push_back(syn_pic(4, 1, 32));
+    pics.push_back(clip_pic(2, 1, 1, 30));
+    pics.push_back(wide_syn_pic(3, 1, 34, col_255, edges));
+    pics.push_back(wide_syn_pic(3, 1, 28, none, edges));
+    pics.push_back(wide_clip_pic(1, 1, 1, 38, col_255));
+
+    foreach (pics[i]) begin
+      pic = pics[i];
+      sent[pic.stream]++;
+      mbs += pic.width * pic.height;
+      if (pic.stream == 0 && pic.p_pic)
+        foreach (row_end[k])
+          tqc_report::check(edge_skip(pic, row_end[k]), $sformatf(
+                            "stimulus: stream %0d P picture has no skip at MB address %0d",
+                            pic.stream, row_end[k]));
+      send(pic);
+      if (env.drv.beats.size() > 30000) wait_sent();
+    end
+    expect_err(11'h000, "wide_256");
+
+    tqc_report::check(env.sb.model.mbs_coded == mbs, $sformatf(
+                      "model coded %0d MBs of the %0d sent", env.sb.model.mbs_coded, mbs));
+    for (int s = 0; s < 5; s++)
+      tqc_report::check(env.sb.feeds[s].pictures == sent[s] && env.sb.feeds[s].cut == 0,
+                        $sformatf("stream %0d: %0d pictures out and %0d cut, %0d sent", s,
+                                  env.sb.feeds[s].pictures, env.sb.feeds[s].cut, sent[s]));
   endtask
 
   // ---------------------------------------------------------------------------
