@@ -185,6 +185,8 @@ class tqc_syn_gen;
   int garbage_pct = 20;
   int slice_qp_pct = 30;
   int intra_dense;
+  int extra_starts[$];
+  int skip_at[$];
   int type_count[6];
   int skip_like;
   int partial_i16;
@@ -295,7 +297,8 @@ class tqc_syn_gen;
     pic.idr = idr;
 
     for (int a = 0; a < w * h; a++)
-      if (a == 0 || one_mb_slices || chance(slice_pct)) slices.push_back(a);
+      if (a == 0 || one_mb_slices || a inside {extra_starts} || chance(slice_pct))
+        slices.push_back(a);
     nslices = slices.size();
     foreach (slices[i]) begin
       int sqp = chance(slice_qp_pct) ? urange(0, 51) : base_qp;
@@ -331,7 +334,7 @@ class tqc_syn_gen;
         r.cbp = bits[$urandom % bits.size()] | (mb.cbp_chroma << 4);
         partial_i16++;
       end
-      skip_case = p_pic && chance(skip_pct);
+      skip_case = p_pic && (a inside {skip_at} || chance(skip_pct));
       if (skip_case) begin
         r.mb_type = 0;
         r.cbp = 0;
@@ -379,7 +382,12 @@ class tqc_syn_gen;
         r.mvx[p] = chance(30) ? 0 : urange(-300, 300);
         r.mvy[p] = chance(30) ? 0 : urange(-120, 120);
       end
-      if (skip_case) begin
+      if (skip_case && a inside {skip_at}) begin
+        r.mvx[0] = 0;
+        r.mvy[0] = 0;
+        r.mvdx[0] = 0;
+        r.mvdy[0] = 0;
+      end else if (skip_case) begin
         case (urange(0, 2))
           0: begin
             r.mvx[0] = 0;
@@ -469,6 +477,8 @@ class tqc_md_source;
   int slice_pct = 12;
   int slice_qp_pct = 30;
   int qp_spread;
+  bit mid_start = 1;
+  int extra_starts[$];
 
   function new();
     md = new();
@@ -580,7 +590,8 @@ class tqc_md_source;
     cfg.cr_qp_offset = 0;
 
     for (int a = 0; a < w * h; a++)
-      if (a == 0 || a == (w * h) / 2 || chance(slice_pct)) starts.push_back(a);
+      if (a == 0 || (mid_start && a == (w * h) / 2) || a inside {extra_starts} || chance(slice_pct))
+        starts.push_back(a);
     foreach (starts[i]) begin
       int sqp = chance(slice_qp_pct) ? urange(0, 51) : qp;
       pic.entries.push_back(writer.slice(p_pic, idr, frame_num, starts[i] % w, starts[i] / w, sqp,
