@@ -232,7 +232,11 @@ them. Clip streams are decoded and compared sample by sample with the
 Tambaqui-MD reconstruction.
 
 Every test ends with ``N passed, M failed`` and fails on a mismatch, a
-watchdog or an assertion.
+watchdog or an assertion. A run listed with ``+TARGETS`` also prints
+``target: N passed, M failed`` for its per-MB cycle targets, which are then
+not counted in the main line. The test runner reports that line as a second
+result, named after the run with ``_target`` before the seed, and fails both
+results when the line is missing or cannot be parsed.
 
 5 Tests
 =======
@@ -289,6 +293,13 @@ reset_mid      reset with records flowing and a unit half   Section 3
                sent, an access and a record beat in the
                first cycle after reset, pictures after it
 rand_init      random initial state, reset values, pictures Section 3
+wide_256       pictures 256 MBs wide and two rows high, I   Sections 4.2, 4.3,
+               and P, from the 4096x32 clips and synthetic  8.1
+               records, slices starting at (255,0) and
+               (0,1) with skipped MBs there, narrow
+               pictures of other streams in between, and
+               decoded samples of the clips against the
+               Tambaqui-MD reconstruction
 perf           Table 12 on the clips (Section 6)            Section 11
 ============== ============================================ ====================
 
@@ -336,8 +347,11 @@ picture meets the per-MB target. In each P group two MBs miss it by up to 40
 cycles. Each is an MB with many bins that follows skipped MBs. The skipped
 MBs are coded within a few cycles of their records, so the coder then waits
 about 51 cycles for the next record, which it takes only after its beat 55.
-That MB therefore takes its bins plus 56 cycles. The test is listed in
-``dv/tests/known_fail.list``.
+That MB therefore takes its bins plus 56 cycles. The run reports these
+misses as ``target: 714 passed, 6 failed``, and only that result
+(``cabac_perf_target``) is listed in ``dv/tests/known_fail.list``. The test's
+own result counts every unit, decode, slice-start and watchdog check, and it
+passes.
 
 7 Engine and coder joined
 =========================

@@ -256,7 +256,7 @@ cabac-synth`).
 | Layout, equivalence and gate-level runs not all redone | On the current RTL and budgets, tq_ipred, tq_nbr, tq_out and tq_pre were laid out and checked (Table 3). tq_tqr, tq_cost, tq_inter, tq_pool and tq_regs were not, and their last layouts (release 1.0, commit b2946d2, former port budgets) no longer describe them: then tq_cost had 100 router DRC violations on its pass-through pool write-back pins, which are now gone, and the routed tq_regs netlist was not proved equivalent within 31 minutes. Changing how the tq_regs check is run (for example keeping the working set and the table RAM as parts) was not tried. `make gls` was not rerun. The coder has not been laid out. |
 | Synthesis margin | The engine meets 1.876 ns by 52 ps in synthesis's layout estimate (`make synth`), but a logically equivalent change of one module moved the estimate by 226 ps in this release, so any RTL edit needs a new run. Before repair the worst paths are the DC path of tq_tqr (-362 ps), the token step of tq_inter_fin (-234 ps) and the median MV logic of tq_inter_mvp (-208 ps). |
 | Held-out cost ratio | The pruned policy gives 1.0318 of the full policy's cost on six held-out clips, over the 1.03 target (`make ratio`, which fails on it). The recommended thresholds were chosen on the six tuning clips (1.0290) and are not changed to fit the held-out set. With the neighbor-mode exit on, no setting came within 3% on the tuning clips. |
-| Coder cycles after skipped MBs | In P pictures an MB with many bins that follows skipped MBs takes its bins plus 56 cycles, up to 40 cycles over the target, because the coder takes a record only after its beat 55 and the skipped MBs leave no record waiting (6 of 720 MBs in `make cabac-perf`; the test is listed in `dv/tests/known_fail.list`). Coding an MB while its record streams in would remove it. The initialization hold and the zero-word spill buffer removed the other two causes. |
+| Coder cycles after skipped MBs | In P pictures an MB with many bins that follows skipped MBs takes its bins plus 56 cycles, up to 40 cycles over the target, because the coder takes a record only after its beat 55 and the skipped MBs leave no record waiting (6 of 720 MBs in `make cabac-perf`; its cycle-target result, `cabac_perf_target`, is listed in `dv/tests/known_fail.list`). Coding an MB while its record streams in would remove it. The initialization hold and the zero-word spill buffer removed the other two causes. |
 | Coder mutants not in CI | Seven of the coder's 30 rows survive their tests: six change a reset value that is loaded before any output uses it (m48, m53, m55, m56, m59, m61) and one writes a top-row entry into its slot register a cycle later (m51). The equivalence checker compares logic between matched registers and cannot prove them, and the table's two waivers are used. Every coder unit therefore stays in `dv/mutants/waiting.tsv`, and `make mutants` in CI runs the engine's rows only. |
 | Coder proofs bounded | The unbounded proofs of the coder's slice queues, record buffer slots and arithmetic coder tokens did not close in five to eight minutes, so `make formal` runs them bounded at 40, 72 and 14 cycles, too short to reach a full queue or more than one record. |
 | Open review findings | Four cases of the review of this release's changes are open in the specification (design review, Table 6, rows 35 to 38): the cycle of a misplaced MB's abort differs by one between the interface and microarchitecture chapters, the closing cycle of a picture is not tied to a port transfer, and the priority is not stated for a stray of another stream whose picture is still open or of a disabled stream while a picture is entering. No test covers them yet. |
