@@ -339,6 +339,76 @@ module tb_model_selftest;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Median MV prediction at both row ends of a 256-MB picture
+  // ---------------------------------------------------------------------------
+  // MBs left out of the list are never decided, so they are unavailable.
+  // (254,1) takes C from (255,0) for its right 8x16 partition. (255,1) has no
+  // C and takes D, (254,0), in its place. (0,1) has no A, and its B and C are
+  // (0,0) and (1,0).
+  task automatic test_mv_prediction_wide();
+    tq_model model = new();
+    tq_bank_cfg cfg = new();
+    int pos[8][2] = '{'{0, 0}, '{1, 0}, '{253, 0}, '{254, 0}, '{255, 0}, '{0, 1}, '{254, 1},
+                      '{255, 1}};
+    int shape[8] = '{0, 0, 0, 0, 0, 0, 2, 0};
+    int mv[8][2][2] = '{
+      '{'{4, 8}, '{0, 0}},
+      '{'{12, -4}, '{0, 0}},
+      '{'{-20, 6}, '{0, 0}},
+      '{'{8, 8}, '{0, 0}},
+      '{'{-6, -10}, '{0, 0}},
+      '{'{2, 14}, '{0, 0}},
+      '{'{12, 6}, '{30, 30}},
+      '{'{16, 4}, '{0, 0}}
+    };
+    int mvd[8][2][2] = '{
+      '{'{4, 8}, '{0, 0}},
+      '{'{8, -12}, '{0, 0}},
+      '{'{-20, 6}, '{0, 0}},
+      '{'{28, 2}, '{0, 0}},
+      '{'{-14, -18}, '{0, 0}},
+      '{'{-2, 14}, '{0, 0}},
+      '{'{4, -2}, '{36, 40}},
+      '{'{8, -4}, '{0, 0}}
+    };
+    cfg.width_mbs = 256;
+    cfg.height_mbs = 2;
+    cfg.pic_type = 1;
+    cfg.pic_qp = 28;
+    for (int n = 0; n < 8; n++) begin
+      tq_mb_in mb = new();
+      tq_mb_out out;
+      bit [127:0] beat;
+      string name = $sformatf("wide MB (%0d,%0d)", pos[n][0], pos[n][1]);
+      int parts = (shape[n] == 0) ? 1 : 2;
+      mb.mbx = pos[n][0];
+      mb.mby = pos[n][1];
+      foreach (mb.y[i]) mb.y[i] = 8'($urandom_range(0, 255));
+      foreach (mb.cb[i]) mb.cb[i] = 8'($urandom_range(0, 255));
+      foreach (mb.cr[i]) mb.cr[i] = 8'($urandom_range(0, 255));
+      mb.ncand = 1;
+      mb.shape[0] = shape[n];
+      for (int p = 0; p < 4; p++) begin
+        mb.mvx[0][p] = (p < parts) ? mv[n][p][0] : 0;
+        mb.mvy[0][p] = (p < parts) ? mv[n][p][1] : 0;
+      end
+      mb.py[0] = mb.y;
+      mb.pcb[0] = mb.cb;
+      mb.pcr[0] = mb.cr;
+      out = model.process(mb, cfg, 3, 5, 0, mb.ncand);
+      check({name, " mb_x"}, out.rec[0][16:9], pos[n][0]);
+      check({name, " mb_y"}, out.rec[0][24:17], pos[n][1]);
+      check_beat({name, " pixel header"}, out.pix[0][35:0], out.rec[0][35:0]);
+      check({name, " type"}, out.mb_type, shape[n]);
+      for (int p = 0; p < parts; p++) begin
+        beat = out.rec[4];
+        check($sformatf("%s part %0d mvdx", name, p), $signed(beat[30*p+:15]), mvd[n][p][0]);
+        check($sformatf("%s part %0d mvdy", name, p), $signed(beat[30*p+15+:15]), mvd[n][p][1]);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dropped MBs and slices make neighbors unavailable
   // ---------------------------------------------------------------------------
   // With only the left MB available, I_16x16 has DC and horizontal, so two
@@ -1250,6 +1320,7 @@ module tb_model_selftest;
     test_rate();
     test_flat_mb();
     test_mv_prediction();
+    test_mv_prediction_wide();
     test_images();
     test_unavailable();
     test_pictures(0, 0, 6, 3, 26);
@@ -1257,6 +1328,7 @@ module tb_model_selftest;
     test_pictures(0, 1, 6, 3, 28);
     test_pictures(2, 1, 4, 4, 34);
     test_pictures(3, 1, 4, 2, 20);
+    test_pictures(1, 1, 256, 2, 30);
     test_spp();
     test_reference_checks();
     test_candidate_rules();
@@ -1267,6 +1339,7 @@ module tb_model_selftest;
     test_pictures(1, 1, 5, 3, 30, 1);
     test_pictures(2, 1, 4, 4, 34, 1);
     test_pictures(3, 0, 4, 2, 20, 1);
+    test_pictures(2, 0, 256, 2, 26, 1);
     test_early_equivalence(0, 0, 22);
     test_early_equivalence(1, 1, 30);
     test_early_equivalence(0, 0, 38);
