@@ -415,6 +415,9 @@ class tq_scoreboard;
   bit malformed_sent;
   bit pending_edge[8];  // commit pending before this edge's picture start
   int gen_edge[8];  // generation before this edge's picture start
+  int stray_stream[$];  // aborts of misplaced descriptors not yet raised
+  int stray_tag[$];
+  longint stray_due[$];
   int races_bank;
 
   function new(virtual tq_apb_if apb_vif, virtual tq_axis_tx_if #(64) src_vif,
@@ -452,6 +455,9 @@ class tq_scoreboard;
     resync_groups = 1'b1;
     entering = 1'b0;
     foreach (pending_edge[i]) pending_edge[i] = 1'b0;
+    stray_stream.delete();
+    stray_tag.delete();
+    stray_due.delete();
     tq_bank_probe::reset();
     model.reset();
   endfunction
@@ -523,6 +529,16 @@ class tq_scoreboard;
         gen_edge[i] = st[i].gen;
       end
 
+      // Aborts of misplaced descriptors due at this edge. An ABORT write is
+      // taken here at its completing edge, a cycle ahead of the engine, so one
+      // that completes before this edge goes first, as it does in the engine.
+      while (stray_due.size() > 0 && stray_due[0] <= sys.cycle) begin
+        int stream = stray_stream.pop_front();
+        int tag = stray_tag.pop_front();
+        void'(stray_due.pop_front());
+        if (is_open(stream, tag) && !abort_gen.exists(16 * stream + tag)) take_abort(stream, tag);
+      end
+
       // The descriptor is handled ahead of the APB transfer of the same edge:
       // a picture start does not see a commit or S_CTRL write completing with it.
       if (src_vif.mon_cb.tvalid && src_vif.mon_cb.tready) begin
@@ -584,6 +600,17 @@ class tq_scoreboard;
     must_set(TB_ERR_SRC_MALFORMED);
     if (is_open(stream, tag) && !abort_gen.exists(16 * stream + tag)) take_abort(stream, tag);
     if (entering && ent_stream == stream && ent_tag == tag) entering = 1'b0;
+  endfunction
+
+  // A misplaced descriptor raises its abort two cycles after it is taken.
+  function void misplaced(int stream, int tag);
+    malformed_seen++;
+    malformed_sent = 1'b1;
+    must_set(TB_ERR_SRC_MALFORMED);
+    if (entering && ent_stream == stream && ent_tag == tag) entering = 1'b0;
+    stray_stream.push_back(stream);
+    stray_tag.push_back(tag);
+    stray_due.push_back(sys.cycle + 2);
   endfunction
 
   function void wrong_length();
@@ -669,18 +696,17 @@ class tq_scoreboard;
     if (entering) begin
       int width = bank_cfg[st[ent_stream].active_bank].width_mbs;
       bit in_order = stream == ent_stream && tag == ent_tag && mby * width + mbx == ent_next;
-      if (!in_order) begin
+      if (!in_order && mbx == 0 && mby == 0) begin
         malformed_abort(ent_stream, ent_tag);
-
+      end else if (!in_order) begin
         // A misplaced MB is dropped without a group and never sets CAND_MISSING.
-        if (!(mbx == 0 && mby == 0)) begin
-          cur_src = null;
-          return;
-        end
+        misplaced(ent_stream, ent_tag);
+        cur_src = null;
+        return;
       end
     end else if (!(mbx == 0 && mby == 0) && m.pic_started && m.active_valid && m.sampled_enable) begin
       // No picture entering: the packet aborts its own picture if still open.
-      malformed_abort(stream, tag);
+      misplaced(stream, tag);
       cur_src = null;
       return;
     end
