@@ -183,6 +183,8 @@ package tq_join_pkg;
     longint stall_cycles;
     int moving_skips;  // P_16x16, zero CBP, nonzero MV equal to its predictor
     int early_records;  // records that reached the coder before their header
+    int pic_records[int];  // MB records by 16 x stream + tag
+    int markers;
 
     function new(virtual tq_join_link_if #(128) vif, tq_env env, tqc_coder_model model,
                  tqj_recon recon);
@@ -207,7 +209,11 @@ package tq_join_pkg;
       bit         tl       [$];
       tq_sb_entry e = null;
 
+      if (record[0][1:0] == 2'd1) markers++;
       if (record[0][1:0] == 2'd0) begin
+        int key = 16 * record[0][4:2] + record[0][8:5];
+        if (pic_records.exists(key)) pic_records[key]++;
+        else pic_records[key] = 1;
         if (record[0][38:36] == 3'd0 && record[0][52:47] == 6'd0 && record[3][27:0] != 0 &&
             record[4][29:0] == 0)
           moving_skips++;
@@ -359,22 +365,27 @@ package tq_join_pkg;
     string run_dir = "build/cabac_join";
     string clip_dir = "build/clips";
 
-    // streams and their clips
-    int count = 3;
-    int streams[3];
-    string clip_names[3] = '{"testsrc2_64x48", "mandelbrot_80x64", "noise_80x64"};
-    int clip_w[3] = '{64, 80, 80};
-    int clip_h[3] = '{48, 64, 64};
-    bit panned[3] = '{0, 1, 0};
-    int cb_offset[3] = '{0, 3, -4};
-    int cr_offset[3] = '{0, -2, 5};
-    tq_clip clips[3];
+    // streams and their clips, one stream a clip (+CLIPS=name,name,...)
+    string clip_list = "testsrc2_64x48,mandelbrot_80x64,noise_80x64";
+    int count;
+    int streams[];
+    string clip_names[$];
+    int clip_w[];
+    int clip_h[];
+    tq_clip clips[];
+    bit panned_by_index[3] = '{0, 1, 0};
+    int cb_by_index[3] = '{0, 3, -4};
+    int cr_by_index[3] = '{0, -2, 5};
+    bit panned[];
+    int cb_offset[];
+    int cr_offset[];
     tqc_h264_writer writers[8];
     int frame_num[8];
     int last_tag[8];
     int qps[3] = '{22, 30, 38};
     int pics = 4;
     int slice_pct = 20;
+    bit row_slices;
     longint wait_limit = 400_000;
 
     // sent
@@ -386,6 +397,10 @@ package tq_join_pkg;
     int i_pictures;
     int p_pictures;
     int qp_pictures[int];
+    int stream_pictures[8];
+    int row_end_slices;  // slices that start on the last MB of row 0
+    int row_start_slices;  // slices that start at (0,1)
+    int records_due[int];  // 16 x stream + tag
 
     function new(tq_env env, virtual tq_apb_if capb, virtual tq_join_link_if #(128) link,
                  virtual tq_join_nal_if nal_vif);
@@ -406,9 +421,55 @@ package tq_join_pkg;
       void'($value$plusargs("PICS=%d", pics));
       void'($value$plusargs("SLICES=%d", slice_pct));
       void'($value$plusargs("WAIT_LIMIT=%d", wait_limit));
+      void'($value$plusargs("CLIPS=%s", clip_list));
+      row_slices = $test$plusargs("ROW_SLICES");
     endfunction
 
-    // Three distinct streams in random order
+    // Clip names end in _WIDTHxHEIGHT, which gives the picture size.
+    function bit parse_clips();
+      string item = "";
+      clip_names.delete();
+      for (int i = 0; i <= clip_list.len(); i++) begin
+        if (i == clip_list.len() || clip_list[i] == ",") begin
+          if (item.len() > 0) clip_names.push_back(item);
+          item = "";
+        end else begin
+          item = {item, string'(clip_list[i])};
+        end
+      end
+      count = clip_names.size();
+      if (count < 1 || count > 8) begin
+        tq_tb_report::note_fail($sformatf("%0d clips in '%s', 1 to 8 allowed", count, clip_list));
+        return 1'b0;
+      end
+
+      streams   = new[count];
+      clip_w    = new[count];
+      clip_h    = new[count];
+      clips     = new[count];
+      panned    = new[count];
+      cb_offset = new[count];
+      cr_offset = new[count];
+      foreach (clip_names[k]) begin
+        string name = clip_names[k];
+        int    at = -1;
+        int    fields = 0;
+        for (int i = 0; i < name.len(); i++) if (name[i] == "_") at = i;
+        if (at >= 0)
+          fields = $sscanf(name.substr(at + 1, name.len() - 1), "%dx%d", clip_w[k], clip_h[k]);
+        if (fields != 2 || clip_w[k] % 16 != 0 || clip_h[k] % 16 != 0 ||
+            !(clip_w[k] / 16 inside {[4 : 256]}) || !(clip_h[k] / 16 inside {[1 : 144]})) begin
+          tq_tb_report::note_fail({"clip name ", name, " gives no picture size"});
+          return 1'b0;
+        end
+        panned[k]    = panned_by_index[k%3];
+        cb_offset[k] = cb_by_index[k%3];
+        cr_offset[k] = cr_by_index[k%3];
+      end
+      return 1'b1;
+    endfunction
+
+    // Distinct streams in random order
     function void pick_streams();
       int all[8] = '{0, 1, 2, 3, 4, 5, 6, 7};
       for (int i = 7; i > 0; i--) begin
@@ -428,6 +489,11 @@ package tq_join_pkg;
         clips[k] = new();
         if (!clips[k].load(path, clip_w[k], clip_h[k])) begin
           tq_tb_report::note_fail({"clip ", path, " could not be read"});
+          ok = 1'b0;
+          continue;
+        end
+        if (clips[k].data.size() % (clip_w[k] * clip_h[k] * 3 / 2) != 0) begin
+          tq_tb_report::note_fail({"clip ", path, " does not hold whole pictures"});
           ok = 1'b0;
           continue;
         end
@@ -531,11 +597,17 @@ package tq_join_pkg;
       // at least two slices, then random starts and QP steps
       tq_stim::randomize_slices(pic, slice_pct);
       pic.mbs[pic.mbs.size()/2].slice_start = 1;
+      if (row_slices) begin
+        pic.mbs[w-1].slice_start = 1;
+        if (h > 1) pic.mbs[w].slice_start = 1;
+      end
       tq_stim::randomize_qp(pic, ((k + n) % 2 == 1) ? 4 : 0);
       if (p_pic) foreach (pic.mbs[i]) me.estimate(pic.mbs[i], store.last[s], ME_RANDOM);
 
       // slice headers, pushed ahead of the records
       foreach (pic.mbs[i]) if (pic.mbs[i].slice_start) slices++;
+      if (pic.mbs[w-1].slice_start) row_end_slices++;
+      if (h > 1 && pic.mbs[w].slice_start) row_start_slices++;
       foreach (pic.mbs[i]) begin
         tq_mb_in mb = pic.mbs[i];
         if (mb.slice_start) begin
@@ -568,6 +640,9 @@ package tq_join_pkg;
       mbs_sent += w * h;
       pic_order.push_back(16 * s + tag);
       pic_mbs.push_back(w * h);
+      stream_pictures[s]++;
+      if (records_due.exists(16 * s + tag)) records_due[16*s+tag] += w * h;
+      else records_due[16*s+tag] = w * h;
       if (p_pic) p_pictures++;
       else i_pictures++;
       if (qp_pictures.exists(qp)) qp_pictures[qp]++;
@@ -707,6 +782,45 @@ package tq_join_pkg;
       tq_tb_report::check(model.err == 0, $sformatf("coder model raised ERR 0x%03h", model.err));
     endtask
 
+    // A picture cut short shows here as a short record count, a marker or a
+    // picture missing from the pixel output.
+    function void check_counts();
+      foreach (records_due[key]) begin
+        int got = tap.pic_records.exists(key) ? tap.pic_records[key] : 0;
+        tq_tb_report::check(got == records_due[key], $sformatf(
+                            "stream %0d tag %0d: %0d MB records over the link, %0d MBs sent",
+                            key / 16,
+                            key % 16,
+                            got,
+                            records_due[key]
+                            ));
+      end
+      foreach (tap.pic_records[key])
+      tq_tb_report::check(
+          records_due.exists(key), $sformatf(
+          "stream %0d tag %0d: MB records of a picture never sent", key / 16, key % 16));
+      tq_tb_report::check(tap.records == mbs_sent, $sformatf(
+                          "%0d records over the link, %0d MBs sent", tap.records, mbs_sent));
+      tq_tb_report::check(
+          tap.markers == 0 && store.markers == 0, $sformatf(
+          "abort markers: %0d records, %0d pixel packets", tap.markers, store.markers));
+      tq_tb_report::check(
+          store.pictures == pictures_sent, $sformatf(
+          "%0d pictures on the pixel output, %0d sent", store.pictures, pictures_sent));
+      tq_tb_report::check(store.packets == mbs_sent, $sformatf(
+                          "%0d pixel packets, %0d MBs sent", store.packets, mbs_sent));
+      for (int k = 0; k < count; k++) begin
+        int s = streams[k];
+        if (recon.decode[s] == null) continue;
+        tq_tb_report::check(recon.decode[s].frames.size() == stream_pictures[s], $sformatf(
+                            "stream %0d: %0d pictures to decode, %0d sent",
+                            s,
+                            recon.decode[s].frames.size(),
+                            stream_pictures[s]
+                            ));
+      end
+    endfunction
+
     function void run_decode();
       for (int k = 0; k < count; k++) begin
         int s = streams[k];
@@ -736,6 +850,7 @@ package tq_join_pkg;
         tq_tb_report::note_fail("ffmpeg is not installed, so no stream can be decoded");
         return;
       end
+      if (!parse_clips()) return;
       pick_streams();
       if (!setup_clips()) return;
 
@@ -770,6 +885,7 @@ package tq_join_pkg;
           "%0d pictures reconstructed by the model, %0d sent", recon.pictures, pictures_sent));
       tq_tb_report::check(cfw.pushes == slices_sent, $sformatf(
                           "%0d pushes for %0d slices", cfw.pushes, slices_sent));
+      check_counts();
       run_decode();
 
       $display(
@@ -785,6 +901,10 @@ package tq_join_pkg;
           "join: %0d records over the link, %0d cycles stalled by the coder, %0d before their header; %0d pushes, queue level up to %0d, %0d status polls saw WAIT",
           tap.records, tap.stall_cycles, tap.early_records, cfw.pushes, cfw.max_level,
           cfw.waits_seen);
+      $display(
+          "join: %0d slices start on the last MB of row 0, %0d at (0,1); %0d MB records and %0d markers over the link; %0d pictures of %0d pixel packets",
+          row_end_slices, row_start_slices, tap.records - tap.markers, tap.markers, store.pictures,
+          store.packets);
       $display(
           "join: motion estimator %0d MBs, %0d candidates; %0d P_16x16 MBs with no residual and a nonzero MV equal to its predictor",
           me.mbs, me.candidates, tap.moving_skips);
