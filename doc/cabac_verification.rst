@@ -375,21 +375,40 @@ every sample must equal the reconstruction of the Tambaqui-MD model, which
 the scoreboard checks against the pixel output of ``tq_top``. A missing
 ffmpeg fails the test. At the end ``ERR``, ``STATUS``, ``Q_LEVEL``,
 ``PIC_COUNT`` and the ``LAST_*`` registers are read back, and ``irq`` must
-stay low with every flag enabled. The runs are listed in
+stay low with every flag enabled. The number of MB records on the link for
+each picture must equal its MBs, no abort marker may appear on either output,
+and the pixel output and the decoder must give every picture sent, so a
+picture cut by either block fails the run. The runs are listed in
 ``dv/cabac/tests/join.list`` and run by ``make test`` or
 ``make test-one TEST=join``.
 
-Table 6 gives the runs.
+The ``join_wide`` runs take the widest picture, 256 x 2 MBs from the 4096x32
+clips, beside a narrow stream. ``+CLIPS`` names one clip a stream and the
+picture size is read from the clip name. Each stream sends an I and then a P
+picture, and ``+ROW_SLICES`` starts a slice on the last MB of row 0 and
+another at (0,1) of every picture. Seed 1 takes both outputs without
+backpressure, and seed 2 stalls the NAL and pixel outputs. Each seed
+simulates in about two minutes. On the engine RTL before its next column was
+formed in nine bits, both seeds fail: the engine ends the picture after MB
+(255,0) with an abort marker on both outputs, the records of row 1 differ
+from the model, the coder raises ``irq``, and the watchdog stops the run.
+
+Table 6 gives the runs, from ``make test-one TEST=join`` and
+``make test-one TEST=join_wide``.
 
 Table 6. Joined test runs.
 
-======= ============================================ ==========================
-Seed    Options                                      Result
-======= ============================================ ==========================
-1       (default)                                    44674 passed, 0 failed
-2       ``+SLICES=35 +NAL_READY=40 +NAL_STALL=5``    47618 passed, 0 failed
-        ``+PIX_READY=50``
-======= ============================================ ==========================
+========== ===== ============================================= ======================
+Test       Seed  Options                                       Result
+========== ===== ============================================= ======================
+join       1     (default)                                     44263 passed, 0 failed
+join       2     ``+SLICES=35 +NAL_READY=40 +NAL_STALL=5``     45561 passed, 0 failed
+                 ``+PIX_READY=50``
+join_wide  1     testsrc2 4096x32 and 64x48,                   56367 passed, 0 failed
+                 no output backpressure
+join_wide  2     mandelbrot 4096x32 and noise 64x48,           81359 passed, 0 failed
+                 ``+NAL_READY=40 +NAL_STALL=5 +PIX_READY=50``
+========== ===== ============================================= ======================
 
 8 Formal proofs and coverage
 ============================
