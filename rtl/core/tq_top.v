@@ -189,7 +189,7 @@ module tq_top (
   wire [TQ_STREAM_W-1:0] ws_stream;
   wire [TQ_TAG_W-1:0] ws_tag;
   wire [TQ_MBX_W-1:0] ws_mbx;
-  wire [TQ_MBX_W-1:0] ws_mby;
+  wire [TQ_MBY_W-1:0] ws_mby;
   wire ws_slice;
   wire [TQ_GEN_W-1:0] ws_gen;
   wire [QID_W-1:0] ws_qid;
@@ -205,7 +205,7 @@ module tq_top (
   wire pre_s1_slot;
   wire [QID_W-1:0] pre_s1_qid;
   wire [TQ_MBX_W-1:0] pre_s1_mbx;
-  wire [TQ_MBX_W-1:0] pre_s1_mby;
+  wire [TQ_MBY_W-1:0] pre_s1_mby;
   wire pre_s1_slice;
   wire [TQ_WIDTH_MB_W-1:0] pre_s1_width;
   wire [TQ_HEIGHT_MB_W-1:0] pre_s1_height;
