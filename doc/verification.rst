@@ -1149,13 +1149,20 @@ tq_pool      owners take only offered buffers and free only        ``tq_pool_chk
 tq_pre       stage 2 releases only the MB it holds and drops only  ``tq_pre_chk``,
              with a release, the register file acknowledges only   ``tq_cost_chk``,
              a pending abort request                               ``tq_formal_chk``
-tq_out       aborts are one-cycle pulses that find room in the     ``tq_regs_chk``,
-             marker queue, the instance ID is constant             ``tq_out_chk``,
-                                                                   ``tq_formal_chk``
+tq_out       accepted aborts find room in the marker queue, the    ``tq_out_chk``,
+             instance ID is constant                               ``tq_formal_chk``
 ============ ===================================================== ==================
 
+The formatter's harness leaves the abort sequence otherwise free, so its proof
+covers aborts in consecutive cycles and aborts that repeat a name. The
+register file can accept an ABORT write and an internal abort in consecutive
+cycles, in either order, as when an internal abort meets an ABORT write and is
+held back a cycle (interface, Abort). ``tq_regs_chk`` asserts that two aborts
+accepted back to back are one ABORT write and one internal request, that they
+name different pictures, and that no third abort follows them.
+
 Each harness also has a cover task that reaches its queue full, back-to-back
-hand-offs, releases and markers (depths 12 to 70 cycles), which shows that
+hand-offs and aborts, releases and markers (depths 12 to 70 cycles), which shows that
 the assumptions leave the cases of interest open. The times in Table 9 are
 those of the last ``make formal`` run, on the RTL that includes the pruned
 policy, which took 76 seconds in all with two jobs on a machine loaded by

@@ -87,8 +87,8 @@ module tq_out_env (
       .m_pix_tlast      ()
   );
 
-  // Accepted aborts are single-cycle pulses that find room in the marker queue, and the
-  // instance ID is strapped
+  // Accepted aborts find room in the marker queue, and the instance ID is strapped. The
+  // abort sequence is otherwise free, back-to-back aborts and repeated names included.
   logic       abort_before;
   logic [2:0] id_before;
 
@@ -101,10 +101,7 @@ module tq_out_env (
 
   always @* begin
     if (started) assume (instance_id == id_before);
-    if (rst_n) begin
-      assume (!(regs_abort_valid && abort_before));
-      assume (!regs_abort_valid || u_out.mk_count < MARKER_DEPTH || u_out.mk_pop);
-    end
+    if (rst_n) assume (!regs_abort_valid || u_out.mk_count < MARKER_DEPTH || u_out.mk_pop);
   end
 
   // reachability
@@ -114,6 +111,7 @@ module tq_out_env (
       c_marker : cover (m_rec_tvalid && !u_out.u_tq_out_formal_chk.mb_inflight);
       c_skip : cover (out_dq_retire && u_out.u_tq_out_formal_chk.rec_count == 0);
       c_back_to_back : cover (cost_h_valid && out_h_ready && u_out.u_tq_out_formal_chk.age != 0);
+      c_abort_pair : cover (regs_abort_valid && abort_before && u_out.abort_hit);
     end
   end
 

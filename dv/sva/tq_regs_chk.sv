@@ -22,7 +22,7 @@ module tq_regs_chk (
     input logic       pre_s1_start,
     input logic       pre_s1_slot,
     input logic [1:0] regs_ws_done,
-    input logic [7:0] gen_q           [0:7],
+    input logic [7:0] gen_q            [0:7],
     input logic [7:0] start_vec,
     input logic [7:0] pending_q,
     input logic [7:0] active_valid_q,
@@ -32,7 +32,12 @@ module tq_regs_chk (
     input logic       write_done,
     input logic       hit_scalar,
     input logic       hit_table,
-    input logic       regs_abort_valid
+    input logic       wr_abort_q,
+    input logic       pre_abort_valid,
+    input logic       regs_abort_ack,
+    input logic       regs_abort_valid,
+    input logic [2:0] regs_abort_stream,
+    input logic [3:0] regs_abort_tag
 );
 
   localparam int MAX_WAIT = 3;
@@ -174,8 +179,57 @@ module tq_regs_chk (
 
   a_irq_level :
   assert property (irq == |(err_q & irq_en_q));
-  a_abort_pulse :
-  assert property (regs_abort_valid |=> !regs_abort_valid);
+
+  // ---------------------------------------------------------------------------
+  // Accepted aborts
+  // ---------------------------------------------------------------------------
+  // An ABORT write and an internal abort can be accepted in consecutive cycles, in either
+  // order, as when an internal abort meets the write and is held back a cycle. The two name
+  // different pictures, and no third abort follows them.
+  logic       abort_write;
+  logic       abort_pair;
+  logic       valid_before;
+  logic [6:0] name_before;
+  logic [1:0] write_seen;
+  logic [1:0] ack_seen;
+  logic [1:0] request_seen;
+
+  assign abort_write = write_done && wr_abort_q;
+  assign abort_pair  = regs_abort_valid && valid_before;
+
+  // bit 0 is the cycle of the second accept, bit 1 that of the first
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_before <= 1'b0;
+      name_before  <= '0;
+      write_seen   <= '0;
+      ack_seen     <= '0;
+      request_seen <= '0;
+    end else begin
+      valid_before <= regs_abort_valid;
+      name_before  <= {regs_abort_stream, regs_abort_tag};
+      write_seen   <= {write_seen[0], abort_write};
+      ack_seen     <= {ack_seen[0], regs_abort_ack};
+      request_seen <= {request_seen[0], pre_abort_valid};
+    end
+  end
+
+  a_abort_pair_sources :
+  assert property (abort_pair |->
+      (write_seen == 2'b10 && ack_seen == 2'b01) || (write_seen == 2'b01 && ack_seen == 2'b10))
+  else $error("aborts in consecutive cycles not one ABORT write and one internal request");
+  a_abort_pair_pictures :
+  assert property (abort_pair |-> {regs_abort_stream, regs_abort_tag} != name_before)
+  else $error("aborts in consecutive cycles both name stream %0d tag %0d", regs_abort_stream,
+              regs_abort_tag);
+  a_abort_run :
+  assert property (abort_pair |=> !regs_abort_valid)
+  else $error("three aborts accepted in consecutive cycles");
+
+  c_abort_pair :
+  cover property (abort_pair);
+  c_abort_pair_held :
+  cover property (abort_pair && write_seen[1] && request_seen[1]);
 
 endmodule
 
