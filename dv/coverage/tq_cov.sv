@@ -178,8 +178,13 @@ module tq_cov (
 
   logic [POINTS-1:0] point;
   logic              commit_start;
+  logic              row_end_crossed;
 
   assign commit_start = |(start_vec & pending_q);
+
+  // The widest picture counts only once an MB of its second row starts,
+  // because a one-row picture never steps past column 255.
+  assign row_end_crossed = pre_s1_width == 9'd256 && pre_s1_mby != 8'd0;
 
   always_comb begin
     point = '0;
@@ -190,7 +195,7 @@ module tq_cov (
     point[23] = rec_hdr && mb_qp == 6'd0;
     point[24] = rec_hdr && mb_qp == QP_MAX;
     point[25] = pre_s1_start && pre_s1_width == 9'd4;
-    point[26] = pre_s1_start && pre_s1_width == 9'd256;
+    point[26] = pre_s1_start && row_end_crossed;
     point[27] = rec_hdr && mid_row_slice;
     point[28] = last_stall;
     point[29] = commit_start;
@@ -223,7 +228,7 @@ module tq_cov (
   endgroup
 
   covergroup cg_picture @(posedge clk iff pre_s1_start);
-    cp_width: coverpoint pre_s1_width {
+    cp_width: coverpoint pre_s1_width iff (pre_s1_width != 9'd256 || row_end_crossed) {
       bins narrowest = {4}; bins middle = {[5 : 255]}; bins widest = {256};
     }
   endgroup
