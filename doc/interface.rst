@@ -497,15 +497,19 @@ picture whose MBs are dropped because its stream is disabled or has no
 committed bank is never open, so ``STATUS`` and ``PIC_OPEN`` never show it. An
 abort that names no open picture is ignored and sets ``ABORT_IGNORED``.
 
-An accepted abort drops the picture's MBs in stage 1 and stops the stage-2
-MB at its next job boundary. A stage-3 MB none of whose packets has started
-is dropped. An MB with either packet started completes both. Both outputs
-then carry one abort marker, a single beat with TLAST whose header (Table 5,
-bits 35:0) has ``kind`` 1, the stream, the picture tag, the instance ID, zero
+An accepted abort drops the picture's MBs in stage 1 and stops the stage-2 MB
+at its next job boundary. A stage-3 MB none of whose packets has started is
+dropped. An MB with either packet started completes both. Both outputs then
+carry one abort marker, a single beat with TLAST whose header (Table 5, bits
+35:0) has ``kind`` 1, the stream, the picture tag, the instance ID, zero
 position and the generation in force when the abort was accepted. Bits 127:36
 of a marker are zero. Source MBs and candidate groups of the aborted picture
-that still arrive are accepted and discarded, and count as neither dropped
-nor malformed.
+that still arrive are accepted and discarded, and count as neither dropped nor
+malformed. A descriptor other than (0,0) is discarded so when it is accepted
+at a later clock edge than the one that completes the ABORT write. One
+accepted at that edge or earlier is taken as usual, and sets ``SRC_MALFORMED``
+if it is misplaced. The markers of several aborts leave in the order in which
+the aborts are accepted.
 
 A packet has started once its first beat has raised TVALID. The abort is
 accepted one cycle after the clock edge that completes the ``ABORT`` write,
