@@ -146,8 +146,8 @@ class tq_wide_tests extends tq_err_tests;
     end
   endfunction
 
-  // Exact predictions at the row ends, with the given shapes at (254,1) and
-  // (255,1), whose C is (255,0) and outside the picture
+  // Exact predictions at the row ends, with the given shapes at (254,1), whose
+  // C is (255,0), and at (255,1), whose C lies outside the picture
   function void edge_cands(tq_picture pic, int intra_pct, int shape_254, int shape_255);
     foreach (pic.mbs[i]) begin
       tq_mb_in mb = pic.mbs[i];
