@@ -92,7 +92,8 @@ tb_cost_rate      tq_cost_rate and tq_cost_token against a rate function
                   written in the bench
 tb_regs           tq_regs against an expectation model of the register map,
                   commit rules, working-set fetch and wait states
-tb_pre            tq_pre pairing, drops and buffers against a bench model
+tb_pre            tq_pre pairing, drops and buffers against a bench model,
+                  with a 256 x 2 picture among the random ones
 tb_nbr            tq_nbr context against a behavioural picture model at widths
                   4, 5, 6 and 256
 tb_model_selftest hand-computed values from the standard for the model itself,
@@ -170,6 +171,12 @@ cand_missing_rule   CAND_MISSING set only by an MB decided without a group,
                     never by a dropped MB (Section 4.4)
 abort_bank_race     shadow writes racing the release of a bank held by
                     aborted MBs, one with its packets started (Section 4.4)
+wide_256            256 x 2 pictures across the row end: I, P with
+                    candidates at column 255, pruned, slices at (255,0) and
+                    (0,1), a narrow stream between, the 4096x32 clips
+abort_stray_race    a misplaced descriptor against an ABORT write from 3
+                    cycles before to 4 after, naming either picture or a
+                    closed one, with the offsets measured at the ports
 =================== ==========================================================
 
 4.1 Random probe
