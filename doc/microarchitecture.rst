@@ -577,6 +577,16 @@ On ``cost_mb_pick`` tq_inter frees every buffer it owns except the winners
 handed to stage 3: the intra chroma buffer when the MB is intra, the inter
 luma and chroma buffers when it is inter.
 
+The MVDs come from tq_inter_mvp, which starts with each inter job and takes
+one partition a cycle through four stages: selection of neighbors A, B and C
+with the fallback of C to D and the copy of A, the medians with the
+one-reference and directional rules, the MVD, and the sum of the MVD bits.
+The MVDs and their bits are complete 5 + n cycles after the job starts, where
+n is the index of the last partition (0 to 3). The neighbor context is read
+only by the selection stage, in cycles 1 to n + 1 after the start. The
+MVDs are in long before the last block of the candidate has its SSD, so the
+predictor adds no cycle per MB.
+
 4.7 Handoff to stage 3
 ----------------------
 

@@ -234,13 +234,11 @@ module tq_inter_mvp (
   end
 
   // ---------------------------------------------------------------------------
-  // Predictor
+  // Neighbor selection
   // ---------------------------------------------------------------------------
   reg [TQ_MVP_W+1:0] neighbor_a;
   reg [TQ_MVP_W+1:0] neighbor_b;
   reg [TQ_MVP_W+1:0] neighbor_c;
-  reg [TQ_MVP_W-1:0] mvp_comb;
-  reg [         1:0] ref_count;
 
   always @(*) begin
     neighbor_a = src_tab[src_a];
@@ -257,32 +255,66 @@ module tq_inter_mvp (
       neighbor_b = neighbor_a;
       neighbor_c = neighbor_a;
     end
+  end
 
-    ref_count = {1'b0, neighbor_a[TQ_MVP_W]} + {1'b0, neighbor_b[TQ_MVP_W]} +
-        {1'b0, neighbor_c[TQ_MVP_W]};
+  // The resolved neighbors are registered before the medians to keep the
+  // path from the neighbor context within the clock.
+  reg res_v_p2;
+  reg res_last_p2;
+  reg [PART_W-1:0] res_part_p2;
+  reg [1:0] res_shape_p2;
+  reg [TQ_MVP_W+1:0] res_a_p2;
+  reg [TQ_MVP_W+1:0] res_b_p2;
+  reg [TQ_MVP_W+1:0] res_c_p2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_v_p2    <= 1'b0;
+      res_last_p2 <= 1'b0;
+    end else begin
+      res_v_p2    <= busy && !mvp_start;
+      res_last_p2 <= busy && (part == last_part);
+    end
+  end
+
+  always @(posedge clk) begin
+    res_part_p2  <= part;
+    res_shape_p2 <= shape;
+    res_a_p2     <= neighbor_a;
+    res_b_p2     <= neighbor_b;
+    res_c_p2     <= neighbor_c;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Median and directional rules
+  // ---------------------------------------------------------------------------
+  reg [TQ_MVP_W-1:0] mvp_comb;
+  reg [         1:0] ref_count;
+
+  always @(*) begin
+    ref_count = {1'b0, res_a_p2[TQ_MVP_W]} + {1'b0, res_b_p2[TQ_MVP_W]} +
+        {1'b0, res_c_p2[TQ_MVP_W]};
 
     mvp_comb = {
       median3(
-        neighbor_a[TQ_MVP_W-1:TQ_MV_W],
-        neighbor_b[TQ_MVP_W-1:TQ_MV_W],
-        neighbor_c[TQ_MVP_W-1:TQ_MV_W]
+        res_a_p2[TQ_MVP_W-1:TQ_MV_W], res_b_p2[TQ_MVP_W-1:TQ_MV_W], res_c_p2[TQ_MVP_W-1:TQ_MV_W]
       ),
-      median3(neighbor_a[TQ_MV_W-1:0], neighbor_b[TQ_MV_W-1:0], neighbor_c[TQ_MV_W-1:0])
+      median3(res_a_p2[TQ_MV_W-1:0], res_b_p2[TQ_MV_W-1:0], res_c_p2[TQ_MV_W-1:0])
     };
     if (ref_count == 2'd1) begin
-      if (neighbor_a[TQ_MVP_W]) mvp_comb = neighbor_a[TQ_MVP_W-1:0];
-      if (neighbor_b[TQ_MVP_W]) mvp_comb = neighbor_b[TQ_MVP_W-1:0];
-      if (neighbor_c[TQ_MVP_W]) mvp_comb = neighbor_c[TQ_MVP_W-1:0];
+      if (res_a_p2[TQ_MVP_W]) mvp_comb = res_a_p2[TQ_MVP_W-1:0];
+      if (res_b_p2[TQ_MVP_W]) mvp_comb = res_b_p2[TQ_MVP_W-1:0];
+      if (res_c_p2[TQ_MVP_W]) mvp_comb = res_c_p2[TQ_MVP_W-1:0];
     end
 
     // directional rules of 16x8 and 8x16
     case ({
-      shape, part
+      res_shape_p2, res_part_p2
     })
-      {TQ_SHAPE_16X8, 2'd0} : if (neighbor_b[TQ_MVP_W]) mvp_comb = neighbor_b[TQ_MVP_W-1:0];
-      {TQ_SHAPE_16X8, 2'd1} : if (neighbor_a[TQ_MVP_W]) mvp_comb = neighbor_a[TQ_MVP_W-1:0];
-      {TQ_SHAPE_8X16, 2'd0} : if (neighbor_a[TQ_MVP_W]) mvp_comb = neighbor_a[TQ_MVP_W-1:0];
-      {TQ_SHAPE_8X16, 2'd1} : if (neighbor_c[TQ_MVP_W]) mvp_comb = neighbor_c[TQ_MVP_W-1:0];
+      {TQ_SHAPE_16X8, 2'd0} : if (res_b_p2[TQ_MVP_W]) mvp_comb = res_b_p2[TQ_MVP_W-1:0];
+      {TQ_SHAPE_16X8, 2'd1} : if (res_a_p2[TQ_MVP_W]) mvp_comb = res_a_p2[TQ_MVP_W-1:0];
+      {TQ_SHAPE_8X16, 2'd0} : if (res_a_p2[TQ_MVP_W]) mvp_comb = res_a_p2[TQ_MVP_W-1:0];
+      {TQ_SHAPE_8X16, 2'd1} : if (res_c_p2[TQ_MVP_W]) mvp_comb = res_c_p2[TQ_MVP_W-1:0];
       default: ;
     endcase
   end
@@ -319,8 +351,8 @@ module tq_inter_mvp (
       mvd_last_p2  <= 1'b0;
       mvp_done     <= 1'b0;
     end else begin
-      pred_v_p2    <= busy && !mvp_start;
-      pred_last_p2 <= busy && (part == last_part);
+      pred_v_p2    <= res_v_p2;
+      pred_last_p2 <= res_last_p2;
       mvd_v_p2     <= pred_v_p2;
       mvd_last_p2  <= pred_v_p2 && pred_last_p2;
       mvp_done     <= mvd_v_p2 && mvd_last_p2;
@@ -328,7 +360,7 @@ module tq_inter_mvp (
   end
 
   always @(posedge clk) begin
-    pred_part_p2 <= part;
+    pred_part_p2 <= res_part_p2;
     pred_mvp_p2  <= mvp_comb;
     mvd_part_p2  <= pred_part_p2;
     mvd_p2       <= {mvd_y, mvd_x};
