@@ -639,6 +639,15 @@ with ``cost_perf_cycles`` (16 bits, saturating) counting from
 them. The count is kept as two bytes, with the carry into the upper byte and
 the saturation taken from flags set one cycle ahead.
 
+PERF_MBS and PERF_BUSY are each held in tq_regs as two 16-bit halves. The
+carry out of the lower half is registered and added into the upper half in
+the next cycle. A flag is set when a carry reaches an upper half that is
+already all ones, and from then on the counter reads 2^32 - 1 and no longer
+counts. A read adds the pending carry to the upper half, so it returns the
+exact count, and ``PERF_CLEAR`` clears the pending carry and the flag with
+the halves. An increment can come in every cycle without loss, although
+tq_cost sends at most one per MB.
+
 4.9 Pruned policy
 -----------------
 

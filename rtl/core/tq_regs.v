@@ -678,33 +678,102 @@ module tq_regs (
   // ---------------------------------------------------------------------------
   // Performance counters
   // ---------------------------------------------------------------------------
-  reg  [31:0] perf_mbs_q;
-  reg  [31:0] perf_busy_q;
-  reg  [15:0] perf_last_q;
-  reg  [15:0] perf_max_q;
-  wire [32:0] perf_mbs_sum = {1'b0, perf_mbs_q} + 33'd1;
-  wire [32:0] perf_busy_sum = {1'b0, perf_busy_q} + {17'd0, cost_perf_cycles};
+  // PERF_MBS and PERF_BUSY are kept as two halves. The carry out of the low half is registered
+  // and added into the high half in the next cycle, and a registered flag holds the counter at
+  // 2^32 - 1, so that no 32-bit carry or saturation select sits in front of the count flops.
+  // Once the flag is set the halves are no longer meaningful, and a read returns all ones.
+  localparam integer PERF_W = 32;
+  localparam integer PERF_HALF_W = PERF_W / 2;
+  localparam [PERF_HALF_W-1:0] HALF_ONES = {PERF_HALF_W{1'b1}};
+  localparam [PERF_HALF_W-1:0] HALF_BEFORE_ONES = HALF_ONES - 1'b1;
+  localparam [PERF_HALF_W-1:0] HALF_ONE = {{(PERF_HALF_W - 1) {1'b0}}, 1'b1};
+
+  reg [PERF_HALF_W-1:0] perf_mbs_low_q;
+  reg [PERF_HALF_W-1:0] perf_mbs_high_q;
+  reg perf_mbs_carry_q;
+  reg perf_mbs_full_q;
+  reg [PERF_HALF_W-1:0] perf_busy_low_q;
+  reg [PERF_HALF_W-1:0] perf_busy_high_q;
+  reg perf_busy_carry_q;
+  reg perf_busy_full_q;
+  reg [15:0] perf_last_q;
+  reg [15:0] perf_max_q;
+
+  wire perf_clear = write_done && wr_perf_clear_q;
+  wire perf_mbs_step = cost_perf_done && !perf_mbs_full_q;
+  wire perf_busy_step = cost_perf_done && !perf_busy_full_q;
+
+  // low halves
+  wire [PERF_HALF_W:0] perf_mbs_low_sum = {1'b0, perf_mbs_low_q} + {1'b0, HALF_ONE};
+  wire [PERF_HALF_W:0] perf_busy_low_sum = {1'b0, perf_busy_low_q} + {1'b0, cost_perf_cycles};
+
+  // high halves with the pending carry taken in
+  wire [PERF_HALF_W-1:0] perf_mbs_high = perf_mbs_high_q + {{(PERF_HALF_W - 1) {1'b0}},
+      perf_mbs_carry_q};
+  wire [PERF_HALF_W-1:0] perf_busy_high = perf_busy_high_q + {{(PERF_HALF_W - 1) {1'b0}},
+      perf_busy_carry_q};
+
+  // overflow when the low half carries into a high half that is all ones
+  wire perf_mbs_high_top = perf_mbs_carry_q ? (perf_mbs_high_q == HALF_BEFORE_ONES) :
+      (perf_mbs_high_q == HALF_ONES);
+  wire perf_busy_high_top = perf_busy_carry_q ? (perf_busy_high_q == HALF_BEFORE_ONES) :
+      (perf_busy_high_q == HALF_ONES);
+  wire perf_mbs_overflow = perf_mbs_low_sum[PERF_HALF_W] && perf_mbs_high_top;
+  wire perf_busy_overflow = perf_busy_low_sum[PERF_HALF_W] && perf_busy_high_top;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      perf_mbs_q  <= 32'd0;
-      perf_busy_q <= 32'd0;
-      perf_last_q <= 16'd0;
-      perf_max_q  <= 16'd0;
-    end else if (write_done && wr_perf_clear_q) begin
-      perf_mbs_q  <= 32'd0;
-      perf_busy_q <= 32'd0;
-      perf_last_q <= 16'd0;
-      perf_max_q  <= 16'd0;
-    end else if (cost_perf_done) begin
-      perf_mbs_q  <= perf_mbs_sum[32] ? 32'hFFFF_FFFF : perf_mbs_sum[31:0];
-      perf_busy_q <= perf_busy_sum[32] ? 32'hFFFF_FFFF : perf_busy_sum[31:0];
-      perf_last_q <= cost_perf_cycles;
-      if (cost_perf_cycles > perf_max_q) begin
-        perf_max_q <= cost_perf_cycles;
+      perf_mbs_low_q    <= {PERF_HALF_W{1'b0}};
+      perf_mbs_high_q   <= {PERF_HALF_W{1'b0}};
+      perf_mbs_carry_q  <= 1'b0;
+      perf_mbs_full_q   <= 1'b0;
+      perf_busy_low_q   <= {PERF_HALF_W{1'b0}};
+      perf_busy_high_q  <= {PERF_HALF_W{1'b0}};
+      perf_busy_carry_q <= 1'b0;
+      perf_busy_full_q  <= 1'b0;
+      perf_last_q       <= 16'd0;
+      perf_max_q        <= 16'd0;
+    end else if (perf_clear) begin
+      perf_mbs_low_q    <= {PERF_HALF_W{1'b0}};
+      perf_mbs_high_q   <= {PERF_HALF_W{1'b0}};
+      perf_mbs_carry_q  <= 1'b0;
+      perf_mbs_full_q   <= 1'b0;
+      perf_busy_low_q   <= {PERF_HALF_W{1'b0}};
+      perf_busy_high_q  <= {PERF_HALF_W{1'b0}};
+      perf_busy_carry_q <= 1'b0;
+      perf_busy_full_q  <= 1'b0;
+      perf_last_q       <= 16'd0;
+      perf_max_q        <= 16'd0;
+    end else begin
+      perf_mbs_high_q   <= perf_mbs_high;
+      perf_mbs_carry_q  <= perf_mbs_step && perf_mbs_low_sum[PERF_HALF_W];
+      perf_busy_high_q  <= perf_busy_high;
+      perf_busy_carry_q <= perf_busy_step && perf_busy_low_sum[PERF_HALF_W];
+
+      if (perf_mbs_step) begin
+        perf_mbs_low_q  <= perf_mbs_low_sum[PERF_HALF_W-1:0];
+        perf_mbs_full_q <= perf_mbs_overflow;
+      end
+
+      if (perf_busy_step) begin
+        perf_busy_low_q  <= perf_busy_low_sum[PERF_HALF_W-1:0];
+        perf_busy_full_q <= perf_busy_overflow;
+      end
+
+      if (cost_perf_done) begin
+        perf_last_q <= cost_perf_cycles;
+        if (cost_perf_cycles > perf_max_q) begin
+          perf_max_q <= cost_perf_cycles;
+        end
       end
     end
   end
+
+  // read values
+  wire [PERF_W-1:0] perf_mbs_value = perf_mbs_full_q ? {PERF_W{1'b1}} :
+      {perf_mbs_high, perf_mbs_low_q};
+  wire [PERF_W-1:0] perf_busy_value = perf_busy_full_q ? {PERF_W{1'b1}} :
+      {perf_busy_high, perf_busy_low_q};
 
   // ---------------------------------------------------------------------------
   // Read data
@@ -723,9 +792,9 @@ module tq_regs (
     end else if (hit_irq_en) begin
       read_data[TQ_ERR_W-1:0] = irq_en_q;
     end else if (hit_perf_mbs) begin
-      read_data = perf_mbs_q;
+      read_data = perf_mbs_value;
     end else if (hit_perf_busy) begin
-      read_data = perf_busy_q;
+      read_data = perf_busy_value;
     end else if (hit_perf_last) begin
       read_data[15:0] = perf_last_q;
     end else if (hit_perf_max) begin
