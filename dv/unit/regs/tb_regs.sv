@@ -1207,6 +1207,152 @@ module tb_regs;
     rd_check(A_PERF_BUSY, 32'd0);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Counter halves
+  // ---------------------------------------------------------------------------
+  localparam longint COUNT_MAX = 64'hFFFF_FFFF;
+  localparam int RACE_OFFSETS = 9;
+
+  function automatic longint saturating_add(longint count, longint step);
+    return (count + step > COUNT_MAX) ? COUNT_MAX : count + step;
+  endfunction
+
+  task automatic perf_pulses(int count, bit [15:0] cycles);
+    @(negedge clk);
+    cost_perf_done   <= 1'b1;
+    cost_perf_cycles <= cycles;
+    repeat (count) @(negedge clk);
+    cost_perf_done <= 1'b0;
+  endtask
+
+  task automatic perf_pulse_after(int offset, bit [15:0] cycles);
+    repeat (offset) @(negedge clk);
+    cost_perf_done   <= 1'b1;
+    cost_perf_cycles <= cycles;
+    @(negedge clk);
+    cost_perf_done <= 1'b0;
+  endtask
+
+  // 2^32 MBs cannot be simulated, so the counters are preset through their flops after a
+  // clear, with no carry pending.
+  task automatic perf_preset(bit [31:0] mbs, bit [31:0] busy);
+    wr(A_PERF_CLEAR, 32'h0);
+    @(negedge clk);
+    dut.perf_mbs_low_q   = mbs[15:0];
+    dut.perf_mbs_high_q  = mbs[31:16];
+    dut.perf_busy_low_q  = busy[15:0];
+    dut.perf_busy_high_q = busy[31:16];
+    rd_check(A_PERF_MBS, mbs, '1, "preset");
+    rd_check(A_PERF_BUSY, busy, '1, "preset");
+  endtask
+
+  task automatic test_perf_halves();
+    bit [31:0] data;
+    bit [31:0] mbs_data;
+    bit [31:0] busy_data;
+    bit counted;
+    bit switched;
+    longint mbs;
+    longint busy;
+    string what;
+
+    // A read that meets the increment carrying into the high half returns the count from
+    // before or after it, never a mix. The increment is swept over every cycle of the access.
+    for (int addr_index = 0; addr_index < 2; addr_index++) begin
+      switched = 1'b0;
+      for (int offset = 0; offset < RACE_OFFSETS; offset++) begin
+        perf_preset(32'h0000_FFFF, 32'h0000_FFF0);
+        @(negedge clk);
+        fork
+          rd(addr_index == 0 ? A_PERF_MBS : A_PERF_BUSY, data);
+          perf_pulse_after(offset, 16'h0020);
+        join
+        if (addr_index == 0) begin
+          check(data == 32'h0000_FFFF || data == 32'h0001_0000, $sformatf(
+                "PERF_MBS 0x%0h read with the increment %0d cycles in", data, offset));
+          counted = data == 32'h0001_0000;
+        end else begin
+          check(data == 32'h0000_FFF0 || data == 32'h0001_0010, $sformatf(
+                "PERF_BUSY 0x%0h read with the increment %0d cycles in", data, offset));
+          counted = data == 32'h0001_0010;
+        end
+        check(!(counted && switched), "a later increment is never seen by the read");
+        if (!counted) switched = 1'b1;
+        if (offset == 0) check(counted, "increment ahead of the read is seen");
+        rd_check(A_PERF_MBS, 32'h0001_0000, '1, "carry into the high half");
+        rd_check(A_PERF_BUSY, 32'h0001_0010, '1, "carry into the high half");
+      end
+      check(switched, "increment after the read is not seen");
+    end
+
+    // A PERF_CLEAR that meets a pending carry leaves zero. An increment up to the cycle the
+    // clear takes effect is lost, and a later one counts from zero.
+    switched = 1'b0;
+    for (int offset = 0; offset < RACE_OFFSETS; offset++) begin
+      perf_preset(32'h0000_FFFF, 32'h0000_FFF0);
+      @(negedge clk);
+      fork
+        wr(A_PERF_CLEAR, 32'h0);
+        perf_pulse_after(offset, 16'h0020);
+      join
+      rd(A_PERF_MBS, mbs_data);
+      rd(A_PERF_BUSY, busy_data);
+      what =
+          $sformatf("counters 0x%0h 0x%0h, increment %0d cycles in", mbs_data, busy_data, offset);
+      check((mbs_data == 0 && busy_data == 0) || (mbs_data == 1 && busy_data == 32'h20), what);
+      counted = mbs_data != 0;
+      check(!(switched && !counted), "an increment after the clear is counted");
+      if (counted) switched = 1'b1;
+      if (offset == 0) check(!counted, "increment ahead of the clear is cleared");
+    end
+    check(switched, "increment after the clear counts");
+
+    // PERF_MBS to its limit and held there
+    perf_preset(32'hFFFF_FFFD, 32'h0);
+    perf_pulses(1, 16'd9);
+    rd_check(A_PERF_MBS, 32'hFFFF_FFFE);
+    perf_pulses(1, 16'd9);
+    rd_check(A_PERF_MBS, 32'hFFFF_FFFF, '1, "PERF_MBS at its limit");
+    perf_pulses(3, 16'd9);
+    rd_check(A_PERF_MBS, 32'hFFFF_FFFF, '1, "PERF_MBS saturated");
+    rd_check(A_PERF_BUSY, 32'd45);
+
+    // PERF_MBS through a carry and on to saturation, one MB a cycle
+    mbs = 64'h0000_0000_FFFE_FFFF;
+    perf_preset(mbs[31:0], 32'h0);
+    perf_pulses(1, 16'd1);
+    rd_check(A_PERF_MBS, 32'hFFFF_0000, '1, "carry into an all-ones high half");
+    perf_pulses(65535, 16'd1);
+    rd_check(A_PERF_MBS, 32'hFFFF_FFFF, '1, "PERF_MBS at its limit");
+    perf_pulses(2, 16'd1);
+    rd_check(A_PERF_MBS, 32'hFFFF_FFFF, '1, "PERF_MBS saturated");
+    rd_check(A_PERF_BUSY, 32'd65538);
+    wr(A_PERF_CLEAR, 32'h0);
+    rd_check(A_PERF_MBS, 32'h0, '1, "clear after saturation");
+    perf_pulses(1, 16'd1);
+    rd_check(A_PERF_MBS, 32'h1, '1, "counting again after saturation");
+
+    // PERF_BUSY overflowing in the cycle after a carry, and landing exactly on the limit
+    for (int exact = 0; exact < 2; exact++) begin
+      busy = 64'h0000_0000_FFFE_FFF0;
+      perf_preset(32'h0, busy[31:0]);
+      @(negedge clk);
+      cost_perf_done   <= 1'b1;
+      cost_perf_cycles <= 16'h0020;
+      @(negedge clk);
+      cost_perf_cycles <= exact ? 16'hFFEF : 16'hFFF0;
+      @(negedge clk);
+      cost_perf_done <= 1'b0;
+      busy = saturating_add(saturating_add(busy, 64'h20), exact ? 64'hFFEF : 64'hFFF0);
+      rd_check(A_PERF_BUSY, busy[31:0], '1, "sum over a pending carry");
+      perf_pulses(1, 16'd1);
+      busy = saturating_add(busy, 64'h1);
+      rd_check(A_PERF_BUSY, busy[31:0], '1, "PERF_BUSY saturated");
+      rd_check(A_PERF_MBS, 32'd3);
+    end
+    wr(A_PERF_CLEAR, 32'h0);
+  endtask
+
   // reset in mid-traffic keeps the table RAM
   task automatic test_reset_mid_traffic();
     bit [31:0] status;
@@ -1286,6 +1432,7 @@ module tb_regs;
     test_abort_third_picture();
     test_restart_abort();
     test_events();
+    test_perf_halves();
     test_reset_mid_traffic();
 
     $display("fetch cycles: %0d with APB idle, %0d with APB traffic; max table wait states %0d",
