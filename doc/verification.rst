@@ -91,7 +91,10 @@ tb_cost_seq       the tq_cost sequencer with the real TQR, predictor, SATD unit
 tb_cost_rate      tq_cost_rate and tq_cost_token against a rate function
                   written in the bench
 tb_regs           tq_regs against an expectation model of the register map,
-                  commit rules, working-set fetch and wait states
+                  commit rules, working-set fetch and wait states, and the
+                  PERF counters across a carry of their halves, against reads
+                  and clears in every cycle, and at saturation (preset by
+                  the bench after a clear)
 tb_pre            tq_pre pairing, drops and buffers against a bench model,
                   with a 256 x 2 picture among the random ones
 tb_nbr            tq_nbr context against a behavioural picture model at widths
