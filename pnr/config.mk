@@ -70,6 +70,13 @@ ifeq ($(DESIGN_NAME),tq_cost)
 export HOLD_SLACK_MARGIN   = 15
 endif
 
+# With 5 ps of margin the register file missed hold at BC by 4 ps after
+# routing, from a working-set flop to an address pin of a table RAM macro
+# with 22 ps of clock skew, so its hold is repaired with 15 ps too
+ifeq ($(DESIGN_NAME),tq_regs)
+export HOLD_SLACK_MARGIN   = 15
+endif
+
 # -----------------------------------------------------------------------------
 # Per-corner timing and routed nets, written at the end of the flow
 # -----------------------------------------------------------------------------
