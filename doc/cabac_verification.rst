@@ -387,11 +387,8 @@ clips, beside a narrow stream. ``+CLIPS`` names one clip a stream and the
 picture size is read from the clip name. Each stream sends an I and then a P
 picture, and ``+ROW_SLICES`` starts a slice on the last MB of row 0 and
 another at (0,1) of every picture. Seed 1 takes both outputs without
-backpressure, and seed 2 stalls the NAL and pixel outputs. Each seed
-simulates in about two minutes. On the engine RTL before its next column was
-formed in nine bits, both seeds fail: the engine ends the picture after MB
-(255,0) with an abort marker on both outputs, the records of row 1 differ
-from the model, the coder raises ``irq``, and the watchdog stops the run.
+backpressure, and seed 2 stalls the NAL and pixel outputs. Each seed simulates
+in about two minutes.
 
 Table 6 gives the runs, from ``make test-one TEST=join`` and
 ``make test-one TEST=join_wide``.

@@ -35,12 +35,13 @@ run time.
 
 The same testbench builds in the simulator and in Verilator. ``make test``
 runs the whole list in the simulator and the list ``dv/tests/regress_vl.list``
-in Verilator. ``make test`` last gave 157 passed, 0 failed, with no known
-failure, in the CI entry point on a clean clone. The cover points of the test
-plan (MB types, every I4, I16 and chroma mode chosen, QP 0 and 51, width 4,
-width 256 with an MB of a second row, slices starting mid-row, a stall on the
-last MB, a commit at picture start, every error flag and an abort marker) are
-counted by ``dv/coverage/tq_cov.sv`` in ``make coverage`` (Section 9).
+in Verilator. ``make test`` last gave 171 passed, 0 failed for the engine and
+the joined runs, with no known failure, in the CI entry point on a clean
+clone. The cover points of the test plan (MB types, every I4, I16 and chroma
+mode chosen, QP 0 and 51, width 4, width 256 with an MB of a second row,
+slices starting mid-row, a stall on the last MB, a commit at picture start,
+every error flag and an abort marker) are counted by ``dv/coverage/tq_cov.sv``
+in ``make coverage`` (Section 9).
 
 2 Invariants
 ============

@@ -174,10 +174,10 @@ the current RTL.
 | The same on 6 held-out clips (other sizes and frame offsets) | at most 1.03 | 1.0318 (missed), with 40.9 against 139.1 RD evaluations per MB | `make ratio` |
 | Input bubbles per stream or configuration switch, full policy | at most 40, over 200 switches | worst 2, mean 2.0, over 222 and 223 switches (release 1.0) | `make switch` |
 | Input bubbles per switch, policy toggled, pruned policy, last MB with an output stalled at 64 pixels | at most 40 | worst 2 in each (release 1.0) | `make test-one TEST=switch_policy`, `switch_pruned`, `switch_last_mb` |
-| Clock, ASAP7 RVT slow corner, 1.876 ns, whole design | met | met with 52 ps by synthesis's layout estimate (worst path before repair -362 ps) | `make synth` |
-| Cells and area, whole design | none | 666,448 cells (174,611 flops), 117,538 um2 with 24 one-port macros | `make synth` |
+| Clock, ASAP7 RVT slow corner, 1.876 ns, whole design | met | missed by 102 ps by synthesis's layout estimate (worst path before repair -451 ps); every unit meets it after layout (Table 3) | `make synth` |
+| Cells and area, whole design | none | 663,021 cells (174,709 flops), 117,375 um2 with 24 one-port macros | `make synth` |
 | Formal proofs | proved | 5 proofs unbounded, 5 cover tasks reached | `make formal` |
-| Line and branch coverage of `rtl/core` | 90% | 99.4% lines (3,781 of 3,804), 97.9% branches (1,947 of 1,989), 41 of 41 test-plan cover points | `make coverage` |
+| Line and branch coverage of `rtl/core` | 90% | 99.4% lines (3,822 of 3,845), 98.2% branches (1,964 of 1,999), 41 of 41 test-plan cover points | `make coverage` |
 | Deliberate test bugs of the engine | every row killed or proved equivalent, at most 2 waived | 36 rows: 31 killed, 3 proved equivalent (m02, m23, m45), 2 waived (m14, m46) | `make mutants` |
 
 Table 2 gives cells, flops and area per unit from the whole-design synthesis
@@ -187,37 +187,43 @@ are exact.
 
 | Unit | Cells | Flops | Area (um2) |
 |---|---|---|---|
-| tq_pool | 169,634 | 76,816 | 32,311 |
-| tq_cost (its tq_tqr: 115,871 cells, 19,152 flops) | 169,463 | 30,365 | 21,890 |
-| tq_inter (its tq_tqr the same) | 146,425 | 23,131 | 18,279 |
-| tq_regs (working set 48,005 cells, 21,049 flops; table RAM 13,458 um2) | 62,351 | 25,278 | 24,361 |
-| tq_out | 58,417 | 1,773 | 5,516 |
-| tq_pre | 27,395 | 9,995 | 5,842 |
-| tq_ipred | 14,697 | 2,912 | 2,013 |
-| tq_nbr | 13,385 | 3,940 | 6,946 |
-| input buffers, reset synchronizer and top-level glue | 4,681 | 401 | 380 |
+| tq_pool | 166,695 | 76,816 | 32,198 |
+| tq_cost (its tq_tqr: 115,937 cells, 19,152 flops) | 169,926 | 30,367 | 21,911 |
+| tq_inter (its tq_tqr the same) | 145,631 | 23,223 | 18,223 |
+| tq_regs (working set 49,350 cells, 21,049 flops; table RAM 13,458 um2) | 63,764 | 25,282 | 24,434 |
+| tq_out | 57,720 | 1,773 | 5,442 |
+| tq_pre | 26,620 | 9,995 | 5,815 |
+| tq_ipred | 14,705 | 2,912 | 2,012 |
+| tq_nbr | 13,367 | 3,940 | 6,958 |
+| input buffers, reset synchronizer and top-level glue | 4,593 | 401 | 381 |
 
 Every path between two units closes in one period. Each unit port has a
 share of the period, by default 35% for the driving unit and 65% for the
 receiving one, and the paths that cross a unit have shares that add up to
-the period (microarchitecture, Section 5.1). `pnr/tq_unit.sdc` sets these
-budgets for the unit being laid out. The engine has about 670,000 cells, so
+the period (microarchitecture, Section 5.1). A unit input wired straight to
+an engine input has the engine's own budget instead, 40% of the period at
+most and 5% at least, as in `syn/tq_top.sdc`. `pnr/tq_unit.sdc` sets these
+budgets for the unit being laid out. The engine has about 660,000 cells, so
 `make pnr` lays it out unit by unit from one configuration
 (`pnr/config.mk`) and that constraint file, at 1.876 ns with 40 ps of clock
-uncertainty, at the WC and BC corners. Table 3 gives the units laid out on
-the current RTL under these budgets. A first run of tq_out missed setup by
-124.7 ps on the ready of the stage-3 handoff, a path through tq_out that the
-budget table did not list yet, and a first run of tq_pre missed it by 488 ps
-on the luma source read, another such path. With their rows added, the
-second runs met.
+uncertainty, at the WC and BC corners. Table 3 gives every unit, laid out on
+the current RTL under these budgets. tq_ipred and tq_nbr were laid out on
+the same RTL and budgets before the other units changed.
 
 | Unit | Cells after layout | Area (um2) | Macros | Router DRC violations | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Routed netlist against RTL |
 |---|---|---|---|---|---|---|---|---|---|
-| tq_ipred | 19,203 | 2,430 | 0 | 0 | +111.6 | +34.6 | +498.7 | +6.5 | equivalent |
+| tq_pool | 332,121 | 46,174 | 0 | 0 | +28.5 | +37.9 | +192.6 | +5.9 | equivalent |
+| tq_cost | 214,438 | 25,652 | 0 | 0 | +47.7 | +29.9 | +173.2 | +11.8 | equivalent |
+| tq_inter | 168,171 | 20,239 | 0 | 0 | +123.5 | +28.2 | +246.3 | +4.0 | equivalent |
+| tq_tqr | 136,172 | 16,665 | 0 | 0 | +181.2 | +34.8 | +480.0 | +5.0 | equivalent |
+| tq_regs | 124,624 | 29,789 | 4 table RAMs | 0 | +57.5 | +34.3 | +224.8 | +6.7 | equivalent |
+| tq_pre | 50,330 | 7,913 | 4 candidate slots | 0 | +55.4 | +31.0 | +155.8 | +6.8 | equivalent |
 | tq_nbr | 20,941 | 7,686 | 4 line buffers | 0 | +50.2 | +57.3 | +242.0 | +6.6 | equivalent |
-| tq_out | 10,750 | 1,282 | 0 | 0 | +87.0 | +48.7 | +218.0 | +6.2 | equivalent |
-| tq_pre | 50,057 | 7,900 | 4 candidate slots | 0 | +47.2 | +36.5 | +154.0 | +6.6 | equivalent |
+| tq_ipred | 19,203 | 2,430 | 0 | 0 | +111.6 | +34.6 | +498.7 | +6.5 | equivalent |
+| tq_out | 10,769 | 1,270 | 0 | 0 | +74.8 | +44.4 | +213.1 | +5.8 | equivalent |
 Each row was measured by `make pnr-unit UNIT=name` and `make eq UNIT=name`.
+The synthesized netlist of `make synth` passes `make gls`: `clip_i` seed 1
+with 8,009 checks, and the start from X through reset with 432.
 
 ### CABAC coder
 
@@ -230,7 +236,9 @@ Table 4 gives the coder's figures.
 | Cycles per MB, P pictures, QP 22, 30, 38 (clips) | the same | 738.0, 414.1 and 258.7 cycles for 709.0, 386.7 and 233.6 bins per MB; 2 of 120 MBs in each group over, by up to 40 cycles (Known issues) | `make cabac-perf` |
 | Slice start, to the first bin | at most the header words plus 64 | met, worst 48 cycles | `make cabac-perf` |
 | Clips through the coder RTL, eight streams, I and P, QP 22, 30, 38, several slices | byte-exact against the model; ffmpeg decodes every pixel equal to Tambaqui-MD's reconstruction | met | `make cabac-test` (`clips`) |
-| Tambaqui-MD RTL feeding the coder RTL, output backpressure, three streams | the same | met on both seeds (44,674 and 47,618 checks) | `make test-one TEST=join` |
+| Tambaqui-MD RTL feeding the coder RTL, output backpressure, three streams | the same | met on both seeds (44,263 and 45,561 checks) | `make test-one TEST=join` |
+| Pictures 256 MBs wide and two rows high (4096x32 clips and synthetic records), slices at (255,0) and (0,1), five streams | byte-exact against the model; ffmpeg decodes every clip picture equal to Tambaqui-MD's reconstruction | met on both seeds (60,030 and 55,510 checks) | `make cabac-test` (`wide_256`) |
+| Tambaqui-MD RTL feeding the coder RTL at 256 x 2 MBs, with a narrow stream | the same, 512 records a picture, no marker | met on both seeds (56,367 and 81,359 checks) | `make test-one TEST=join_wide` |
 | Clock, ASAP7 RVT slow corner, 1.876 ns | met | met with 51 ps by synthesis's layout estimate (worst path before repair -208 ps) | `make cabac-synth` |
 | Cells and area | none | 55,567 cells (15,471 flops), 12,237 um2 with 8 one-port macros | `make cabac-synth` |
 | Formal proofs | proved | 3 bounded proofs (depths 40, 72 and 14 cycles), 3 cover tasks reached | `make formal` |
@@ -253,16 +261,17 @@ cabac-synth`).
 
 | Issue | Reason |
 |---|---|
-| Layout, equivalence and gate-level runs not all redone | On the current RTL and budgets, tq_ipred, tq_nbr, tq_out and tq_pre were laid out and checked (Table 3). tq_tqr, tq_cost, tq_inter, tq_pool and tq_regs were not, and their last layouts (release 1.0, commit b2946d2, former port budgets) no longer describe them: then tq_cost had 100 router DRC violations on its pass-through pool write-back pins, which are now gone, and the routed tq_regs netlist was not proved equivalent within 31 minutes. Changing how the tq_regs check is run (for example keeping the working set and the table RAM as parts) was not tried. `make gls` was not rerun. The coder has not been laid out. |
-| Synthesis margin | The engine meets 1.876 ns by 52 ps in synthesis's layout estimate (`make synth`), but a logically equivalent change of one module moved the estimate by 226 ps in this release, so any RTL edit needs a new run. Before repair the worst paths are the DC path of tq_tqr (-362 ps), the token step of tq_inter_fin (-234 ps) and the median MV logic of tq_inter_mvp (-208 ps). |
+| Clock by synthesis's estimate | `make synth` misses 1.876 ns by 102 ps in synthesis's layout estimate on the current RTL, while every unit meets it after layout under its port budgets (Table 3). Three RTL states of this release were synthesized: -26 ps after the widest-picture mend of tq_pre, -153 ps after the median MV predictor of tq_inter_mvp, then the latest path, was given a stage of its own, and -102 ps after the PERF counters of tq_regs, then the latest path, were split. Each change moved the latest path into a unit that it did not touch, now the I4 cost sum of tq_cost_i4, so the estimate varies by 80 to 180 ps between small RTL edits and has no margin. Before repair the worst paths are the descriptor path from the source buffer into tq_regs_pic (-451 ps) and the DC path of tq_tqr (-412 ps). |
 | Held-out cost ratio | The pruned policy gives 1.0318 of the full policy's cost on six held-out clips, over the 1.03 target (`make ratio`, which fails on it). The recommended thresholds were chosen on the six tuning clips (1.0290) and are not changed to fit the held-out set. With the neighbor-mode exit on, no setting came within 3% on the tuning clips. |
 | Coder cycles after skipped MBs | In P pictures an MB with many bins that follows skipped MBs takes its bins plus 56 cycles, up to 40 cycles over the target, because the coder takes a record only after its beat 55 and the skipped MBs leave no record waiting (6 of 720 MBs in `make cabac-perf`; its cycle-target result, `cabac_perf_target`, is listed in `dv/tests/known_fail.list`). Coding an MB while its record streams in would remove it. The initialization hold and the zero-word spill buffer removed the other two causes. |
 | Coder mutants not in CI | Seven of the coder's 30 rows survive their tests: six change a reset value that is loaded before any output uses it (m48, m53, m55, m56, m59, m61) and one writes a top-row entry into its slot register a cycle later (m51). The equivalence checker compares logic between matched registers and cannot prove them, and the table's two waivers are used. Every coder unit therefore stays in `dv/mutants/waiting.tsv`, and `make mutants` in CI runs the engine's rows only. |
 | Coder proofs bounded | The unbounded proofs of the coder's slice queues, record buffer slots and arithmetic coder tokens did not close in five to eight minutes, so `make formal` runs them bounded at 40, 72 and 14 cycles, too short to reach a full queue or more than one record. |
-| Open review findings | Four cases of the review of this release's changes are open in the specification (design review, Table 6, rows 35 to 38): the cycle of a misplaced MB's abort differs by one between the interface and microarchitecture chapters, the closing cycle of a picture is not tied to a port transfer, and the priority is not stated for a stray of another stream whose picture is still open or of a disabled stream while a picture is entering. No test covers them yet. |
-| Sign-off runs | KLayout's DRC did not finish on any unit, because the deck's latch-up rule ran for over 80 minutes on tq_ipred. LVS cannot run for ASAP7 with the installed tools, because neither the stock flow nor the kit has an LVS deck for KLayout, Magic or Netgen. The deck cannot see inside the RAM macros or the unit pins on datatype 251, and on test shapes it missed 10 nm gaps between 18 nm wires on M1 to M3. Gate-level runs are zero-delay. |
-| CI time | `.ci/run` took about 49 minutes on a clean clone (37.5 minutes to the end of the proofs, then coverage), over the half hour aimed at. The engine's tests, the Verilator builds of both testbenches, the coder's proofs and the mutant runs take most of it. |
+| Review findings without a directed test | Rows 35 to 38 of the design review's Table 6 are closed in the interface chapter, Section 10, by stating what the design does. `abort_stray_race` covers row 35. No test aims at rows 36 to 38: the closing cycle of a picture against an abort, a stray of another stream whose own picture is open while a picture is entering, and a stray of a disabled stream while a picture is entering. |
+| Sign-off runs | KLayout's DRC did not finish on any unit, because the deck's latch-up rule ran for over 80 minutes on tq_ipred. LVS cannot run for ASAP7 with the installed tools, because neither the stock flow nor the kit has an LVS deck for KLayout, Magic or Netgen. The deck cannot see inside the RAM macros or the unit pins on datatype 251, and on test shapes it missed 10 nm gaps between 18 nm wires on M1 to M3. Gate-level runs are zero-delay. The coder has not been laid out. |
+| CI time | `.ci/run` took about 50 minutes on a clean clone, on a machine loaded by layout runs, over the half hour aimed at. The engine's tests, the Verilator builds of both testbenches, the coder's proofs, the mutant runs and the Verilator run of `wide_256` for coverage take most of it. |
 | Port reference register | The port delays count from the first register that the timer lists. The units have no clock gate, so every register sits at a leaf of one balanced tree, but a register behind a gate would make every port of its unit late by the gate's delay. |
-| Test weaknesses | The fetch cancel and the held-back stage-1 abort are reached only by `tb_regs`. `tb_pre` no longer checks the descriptor fields, which tq_regs now takes from the source buffer. The saturation of the stage-2 cycle counter is checked by an assertion but never reached. The coder's synthetic records are decoded by ffmpeg without a pixel comparison, an APB abort is never issued in the same cycle as a record beat, the bytes of a cut NAL unit after its start code are not checked, the joined test runs clean traffic only (no reset, abort or error) and three of the eight streams, and no clip reaches the bin-count limit, which only synthetic records test. The scoreboard decides a misplaced MB at its descriptor, while its abort comes a cycle later, so a stray in the exact cycle its picture closes could be misjudged; no run has hit this. |
+| Test weaknesses | The fetch cancel is reached only by `tb_regs`. `tb_pre` no longer checks the descriptor fields, which tq_regs now takes from the source buffer. The saturation of the stage-2 cycle counter is checked by an assertion but never reached. The rules for two aborts accepted back to back (one ABORT write and one internal abort, of two pictures, never a third) are checked in simulation only. No top-level run codes a picture 256 MBs wide and more than two rows high (the coder's record input bench runs one of 256 x 144), `wide_256` does not force the 8x16 shape at (255,1), where the directional rule takes D in place of C, and `tb_nbr` never forwards a top-right neighbor. The coder's synthetic records are decoded by ffmpeg without a pixel comparison, an APB abort is never issued in the same cycle as a record beat, the bytes of a cut NAL unit after its start code are not checked, the joined tests run clean traffic only (no reset, abort or error) and at most three of the eight streams, and no clip reaches the bin-count limit, which only synthetic records test. The scoreboard takes an ABORT write at its completing edge, a cycle ahead of the engine, and closes a picture on its last beat rather than a cycle later, so an abort in the exact cycle a picture closes could be misjudged; no run has hit this. |
+| Restart with the tag of the cut picture | A (0,0) descriptor that cuts an entering picture and carries that picture's own tag loses the new picture: its MBs are dropped under the restart's abort, and the cycle watchdog fires (seen with a changed copy of `malformed_restart`, not a test of the suite). The interface does not say whether a stream may start a picture with the tag of its open picture, so the rule or the RTL must be settled. |
+| Coder zero-word count | The 16-bit `ZERO_WORDS` field of the coder's `LAST_PIC` wraps above 65,535, which a 256 x 144 picture of very predictable bins could pass (about a million `cabac_zero_word`s by an estimate, not run). The words themselves come from a 40-bit count and stay right. The specification does not say what the field shows above 65,535. |
 | Waived deliberate test bugs | m14 (the marker count at which descriptors are held, which the specification does not fix) and m46 (a reset value that every launch overwrites before it is read, which the equivalence checker cannot prove because it compares next-state logic under reset). |
 | Area | The pool holds about 77,000 flops and the working set about 21,000, as the microarchitecture specifies. |
