@@ -207,8 +207,8 @@ budgets for the unit being laid out. The engine has about 660,000 cells, so
 `make pnr` lays it out unit by unit from one configuration
 (`pnr/config.mk`) and that constraint file, at 1.876 ns with 40 ps of clock
 uncertainty, at the WC and BC corners. Table 3 gives every unit, laid out on
-the current RTL under these budgets. tq_ipred and tq_nbr were laid out on
-the same RTL and budgets before the other units changed.
+the current RTL under these budgets (tq_ipred and tq_nbr, whose RTL and
+budgets did not change, from an earlier run).
 
 | Unit | Cells after layout | Area (um2) | Macros | Router DRC violations | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Routed netlist against RTL |
 |---|---|---|---|---|---|---|---|---|---|
