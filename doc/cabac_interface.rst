@@ -439,7 +439,7 @@ Bits   Field        Meaning
 2:0    STREAM       stream of the picture
 6:3    TAG          picture tag
 7      DISCARD      the picture was cut
-31:16  ZERO_WORDS   ``cabac_zero_word`` appended
+31:16  ZERO_WORDS   ``cabac_zero_word`` appended, modulo 2^16
 ====== ============ ============================================================
 
 8.2 Timing
@@ -485,9 +485,9 @@ Table 11 gives the outcome wherever two requests meet on one entry or resource
 in the same cycle. Those cycles are tied to the ports as follows, counted from
 a clock edge in the same way as the APB abort, which is taken one cycle after
 the edge that completes its write (Section 7.2). A slice-start record binds
-three cycles after the edge that transfers its beat 55, and the last record of
-a picture closes the picture four cycles after that edge, when nothing delays
-them. Both are later by the cycles the record waits for a free slot of the
+three cycles after the edge that transfers its beat 55 and starts a cycle
+later, and the last record of a picture closes the picture four cycles after
+that edge, when nothing delays them. Both are later by the cycles the record waits for a free slot of the
 record buffer, by a cycle for each sequencer read that meets a beat of the
 record, and, for a bind, by the time the record waits for an entry (Section
 5.2). A ``PUSH`` is visible to binding from the cycle after it completes.

@@ -144,7 +144,8 @@ including the next TLAST. A descriptor other than (0,0) whose position is
 not the next MB of its stream's current picture in raster order, or that
 names another stream or picture while a picture is unfinished, is misplaced,
 and its packet is malformed too. A (0,0) descriptor that arrives while
-another picture is still entering is a restart. It sets ``SRC_MALFORMED``,
+another picture is still entering is a restart. A restart carries a tag other
+than that of the picture it cuts. It sets ``SRC_MALFORMED``,
 aborts that picture and starts its own (Section 10), and its MB is encoded.
 An aborted picture is no longer entering, so a (0,0) descriptor after its
 abort starts its picture without ``SRC_MALFORMED``.

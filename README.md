@@ -271,7 +271,5 @@ cabac-synth`).
 | CI time | `.ci/run` took about 50 minutes on a clean clone, on a machine loaded by layout runs, over the half hour aimed at. The engine's tests, the Verilator builds of both testbenches, the coder's proofs, the mutant runs and the Verilator run of `wide_256` for coverage take most of it. |
 | Port reference register | The port delays count from the first register that the timer lists. The units have no clock gate, so every register sits at a leaf of one balanced tree, but a register behind a gate would make every port of its unit late by the gate's delay. |
 | Test weaknesses | The fetch cancel is reached only by `tb_regs`. `tb_pre` no longer checks the descriptor fields, which tq_regs now takes from the source buffer. The saturation of the stage-2 cycle counter is checked by an assertion but never reached. The rules for two aborts accepted back to back (one ABORT write and one internal abort, of two pictures, never a third) are checked in simulation only. No top-level run codes a picture 256 MBs wide and more than two rows high (the coder's record input bench runs one of 256 x 144), `wide_256` does not force the 8x16 shape at (255,1), where the directional rule takes D in place of C, and `tb_nbr` never forwards a top-right neighbor. The coder's synthetic records are decoded by ffmpeg without a pixel comparison, an APB abort is never issued in the same cycle as a record beat, the bytes of a cut NAL unit after its start code are not checked, the joined tests run clean traffic only (no reset, abort or error) and at most three of the eight streams, and no clip reaches the bin-count limit, which only synthetic records test. The scoreboard takes an ABORT write at its completing edge, a cycle ahead of the engine, and closes a picture on its last beat rather than a cycle later, so an abort in the exact cycle a picture closes could be misjudged; no run has hit this. |
-| Restart with the tag of the cut picture | A (0,0) descriptor that cuts an entering picture and carries that picture's own tag loses the new picture: its MBs are dropped under the restart's abort, and the cycle watchdog fires (seen with a changed copy of `malformed_restart`, not a test of the suite). The interface does not say whether a stream may start a picture with the tag of its open picture, so the rule or the RTL must be settled. |
-| Coder zero-word count | The 16-bit `ZERO_WORDS` field of the coder's `LAST_PIC` wraps above 65,535, which a 256 x 144 picture of very predictable bins could pass (about a million `cabac_zero_word`s by an estimate, not run). The words themselves come from a 40-bit count and stay right. The specification does not say what the field shows above 65,535. |
 | Waived deliberate test bugs | m14 (the marker count at which descriptors are held, which the specification does not fix) and m46 (a reset value that every launch overwrites before it is read, which the equivalence checker cannot prove because it compares next-state logic under reset). |
 | Area | The pool holds about 77,000 flops and the working set about 21,000, as the microarchitecture specifies. |
