@@ -120,6 +120,7 @@ module tq_regs_ws (
   localparam integer MF_W = TQ_LISTS * 16 * TQ_MF_BITS;
   localparam integer LS_W = TQ_LISTS * 16 * TQ_LS_BITS;
   localparam integer LIST_LS_W = 16 * TQ_LS_BITS;
+  localparam integer LS_BASE_W = 16 * 8;
   localparam integer TOKEN_W = TQ_TOKEN_ENTRIES * 8;
   localparam integer LEVEL_W = TQ_LEVEL_ENTRIES * 8;
   localparam integer LAST_W = TQ_LAST_ENTRIES * 8;
@@ -201,9 +202,11 @@ module tq_regs_ws (
   reg addr_valid_q;
   reg rd1_valid_q;
   reg rd2_valid_q;
+  reg ls_valid_q;
   reg [1:0] done_q;
 
-  wire finish = busy_q && !prep_q && gen_done_q && !addr_valid_q && !rd1_valid_q && !rd2_valid_q;
+  wire finish = busy_q && !prep_q && gen_done_q && !addr_valid_q && !rd1_valid_q && !rd2_valid_q &&
+      !ls_valid_q;
   wire launch_start = pre_s1_start && (!busy_q || finish || (pre_s1_slot == slot_q));
   wire launch_pend = !launch_start && pend_valid_q && (!busy_q || finish);
   wire launch = launch_start || launch_pend;
@@ -425,6 +428,7 @@ module tq_regs_ws (
   wire    [5:0] map_qp = rd2_data_q[{map_byte, 3'b000}+:TQ_QP_W];
   wire          take_map = rd2_valid_q && rd2_phase_q == PH_MAP;
   wire          take_vbase = rd2_valid_q && rd2_phase_q == PH_VBASE;
+  wire          take_slist = rd2_valid_q && rd2_phase_q == PH_SLIST;
   integer       v;
 
   always @(posedge clk) begin
@@ -446,11 +450,13 @@ module tq_regs_ws (
 
   // Level scales of one list, base byte by position class. The base word of the list is
   // selected a cycle ahead, while its quad is in the RAM, so the multiply starts from flops.
-  wire    [          2:0] ls_list = rd2_index_q[2:0];
+  // Every multiplier gets its own copy of its base byte, because a shared byte loaded up to
+  // eight multipliers.
   wire    [          1:0] ls_comp = list_comp(rd1_index_q[2:0]);
   reg     [          2:0] ls_mod;
-  reg     [  VWORD_W-1:0] ls_vbase_q;
+  reg     [LS_BASE_W-1:0] ls_vbase_q;
   reg     [LIST_LS_W-1:0] ls_quad;
+  integer                 b;
   integer                 p;
 
   always @(*) begin
@@ -478,14 +484,36 @@ module tq_regs_ws (
 
   always @(posedge clk) begin
     if (rd1_valid_q && rd1_phase_q == PH_SLIST) begin
-      ls_vbase_q <= ls_vbase;
+      for (b = 0; b < 16; b = b + 1) begin
+        ls_vbase_q[b*8+:8] <= ls_vbase[{position_class(b[0], b[2]), 3'b000}+:8];
+      end
     end
   end
 
   always @(*) begin
     for (p = 0; p < 16; p = p + 1) begin
-      ls_quad[p*TQ_LS_BITS+:TQ_LS_BITS] = rd2_data_q[p*8+:8] *
-          ls_vbase_q[{position_class(p[0], p[2]), 3'b000}+:8];
+      ls_quad[p*TQ_LS_BITS+:TQ_LS_BITS] = rd2_data_q[p*8+:8] * ls_vbase_q[p*8+:8];
+    end
+  end
+
+  // Each product is stored in six lists of both halves, so it is registered next to the
+  // multipliers before that spread. The last list lands a cycle later, still well ahead of
+  // the multiplier quads, so the done flag does not move.
+  reg [          2:0] ls_list_q;
+  reg [LIST_LS_W-1:0] ls_quad_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ls_valid_q <= 1'b0;
+    end else begin
+      ls_valid_q <= take_slist && !launch;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take_slist) begin
+      ls_list_q <= rd2_index_q[2:0];
+      ls_quad_q <= ls_quad;
     end
   end
 
@@ -522,6 +550,7 @@ module tq_regs_ws (
       reg  [               1:0] qid_q;
 
       wire                      mine = rd2_valid_q && (slot_q == h);
+      wire                      mine_ls = ls_valid_q && (slot_q == h);
 
       // Halves are written by the fetch before regs_ws_done lets stage 2 read them.
       always @(posedge clk) begin
@@ -569,10 +598,13 @@ module tq_regs_ws (
               end
             end
             PH_LAMBDA: lambda_q <= rd2_data_q[{qp_q[2:0], 4'b0000}+:TQ_LAMBDA_BITS];
-            PH_SLIST:  ls_q[ls_list*LIST_LS_W+:LIST_LS_W] <= ls_quad;
             PH_MF:     mf_q[rd2_index_q[3:0]*QUAD_W+:QUAD_W] <= rd2_data_q;
             default:   ;
           endcase
+        end
+
+        if (mine_ls) begin
+          ls_q[ls_list_q*LIST_LS_W+:LIST_LS_W] <= ls_quad_q;
         end
       end
     end
