@@ -265,8 +265,9 @@ Rate tables           32     token, level and last tables, offsets 0x170 to
                              0x1EF, with the three free words after the token
                              table dropped
 Lambda                1      the quad holding the MB QP's lambda word
-Scaling lists         6      one list a quad, ``LS`` formed as it arrives
-                             with the base word of the list's component
+Scaling lists         6      one list a quad, ``LS`` formed with the base
+                             word of the list's component in the two cycles
+                             after the quad arrives
 Multipliers           12     two quads per list, at the row of the list's
                              QP mod 6
 ===================== ====== ================================================

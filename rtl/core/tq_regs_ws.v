@@ -120,7 +120,6 @@ module tq_regs_ws (
   localparam integer MF_W = TQ_LISTS * 16 * TQ_MF_BITS;
   localparam integer LS_W = TQ_LISTS * 16 * TQ_LS_BITS;
   localparam integer LIST_LS_W = 16 * TQ_LS_BITS;
-  localparam integer LS_BASE_W = 16 * 8;
   localparam integer TOKEN_W = TQ_TOKEN_ENTRIES * 8;
   localparam integer LEVEL_W = TQ_LEVEL_ENTRIES * 8;
   localparam integer LAST_W = TQ_LAST_ENTRIES * 8;
@@ -172,6 +171,20 @@ module tq_regs_ws (
       endcase
     end
   endfunction
+
+  // 3:2 compression of three rows, carry row above the sum row
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [2*TQ_LS_BITS-1:0] compress;
+    input [TQ_LS_BITS-1:0] a;
+    input [TQ_LS_BITS-1:0] b;
+    input [TQ_LS_BITS-1:0] c;
+    reg [TQ_LS_BITS-1:0] major;
+    begin
+      major    = (a & b) | (a & c) | (b & c);
+      compress = {major[TQ_LS_BITS-2:0], 1'b0, a ^ b ^ c};
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function [5:0] chroma_qpi;
     input [5:0] qp;
@@ -446,18 +459,15 @@ module tq_regs_ws (
   end
 
   // the three free words after the token table are dropped
-  wire    [  INDEX_W-1:0] level_quad = rd2_index_q - LEVEL_START;
+  wire [  INDEX_W-1:0] level_quad = rd2_index_q - LEVEL_START;
 
   // Level scales of one list, base byte by position class. The base word of the list is
   // selected a cycle ahead, while its quad is in the RAM, so the multiply starts from flops.
-  // Every multiplier gets its own copy of its base byte, because a shared byte loaded up to
-  // eight multipliers.
-  wire    [          1:0] ls_comp = list_comp(rd1_index_q[2:0]);
-  reg     [          2:0] ls_mod;
-  reg     [LS_BASE_W-1:0] ls_vbase_q;
-  reg     [LIST_LS_W-1:0] ls_quad;
-  integer                 b;
-  integer                 p;
+  wire [          1:0] ls_comp = list_comp(rd1_index_q[2:0]);
+  reg  [          2:0] ls_mod;
+  reg  [  VWORD_W-1:0] ls_vbase_q;
+  reg  [          2:0] ls_list_q;
+  wire [LIST_LS_W-1:0] ls_quad;
 
   always @(*) begin
     case (ls_comp)
@@ -484,24 +494,15 @@ module tq_regs_ws (
 
   always @(posedge clk) begin
     if (rd1_valid_q && rd1_phase_q == PH_SLIST) begin
-      for (b = 0; b < 16; b = b + 1) begin
-        ls_vbase_q[b*8+:8] <= ls_vbase[{position_class(b[0], b[2]), 3'b000}+:8];
-      end
+      ls_vbase_q <= ls_vbase;
     end
   end
 
-  always @(*) begin
-    for (p = 0; p < 16; p = p + 1) begin
-      ls_quad[p*TQ_LS_BITS+:TQ_LS_BITS] = rd2_data_q[p*8+:8] * ls_vbase_q[p*8+:8];
-    end
-  end
-
-  // Each product is stored in six lists of both halves, so it is registered next to the
-  // multipliers before that spread. The last list lands a cycle later, still well ahead of
-  // the multiplier quads, so the done flag does not move.
-  reg [          2:0] ls_list_q;
-  reg [LIST_LS_W-1:0] ls_quad_q;
-
+  // The multiply stops at its carry-save rows, and the carry add is done a cycle later on
+  // the way into the halves. A base byte loads up to eight multipliers and each product is
+  // stored in twelve places, and the two do not fit in one cycle together. The last list is
+  // stored two cycles after its quad, still ahead of the last multiplier quad, and the done
+  // flag does not move.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ls_valid_q <= 1'b0;
@@ -513,9 +514,56 @@ module tq_regs_ws (
   always @(posedge clk) begin
     if (take_slist) begin
       ls_list_q <= rd2_index_q[2:0];
-      ls_quad_q <= ls_quad;
     end
   end
+
+  genvar k;
+  genvar r;
+  generate
+    for (k = 0; k < 16; k = k + 1) begin : g_ls_pos
+      localparam [1:0] CLASS = position_class(k % 2 == 1, k / 4 % 2 == 1);
+
+      wire [           7:0] weight = rd2_data_q[k*8+:8];
+      wire [           7:0] base = ls_vbase_q[CLASS*8+:8];
+
+      wire [TQ_LS_BITS-1:0] partial                       [0:7];
+      wire [TQ_LS_BITS-1:0] sum_0;
+      wire [TQ_LS_BITS-1:0] carry_0;
+      wire [TQ_LS_BITS-1:0] sum_1;
+      wire [TQ_LS_BITS-1:0] carry_1;
+      wire [TQ_LS_BITS-1:0] sum_2;
+      wire [TQ_LS_BITS-1:0] carry_2;
+      wire [TQ_LS_BITS-1:0] sum_3;
+      wire [TQ_LS_BITS-1:0] carry_3;
+      wire [TQ_LS_BITS-1:0] sum_4;
+      wire [TQ_LS_BITS-1:0] carry_4;
+      wire [TQ_LS_BITS-1:0] sum_5;
+      wire [TQ_LS_BITS-1:0] carry_5;
+      reg  [TQ_LS_BITS-1:0] sum_q;
+      reg  [TQ_LS_BITS-1:0] carry_q;
+
+      for (r = 0; r < 8; r = r + 1) begin : g_row
+        assign partial[r] = base[r] ? {{(TQ_LS_BITS - 8) {1'b0}}, weight} << r : {TQ_LS_BITS{1'b0}};
+      end
+
+      // eight rows to two in four levels
+      assign {carry_0, sum_0} = compress(partial[0], partial[1], partial[2]);
+      assign {carry_1, sum_1} = compress(partial[3], partial[4], partial[5]);
+      assign {carry_2, sum_2} = compress(sum_0, carry_0, sum_1);
+      assign {carry_3, sum_3} = compress(carry_1, partial[6], partial[7]);
+      assign {carry_4, sum_4} = compress(sum_2, carry_2, sum_3);
+      assign {carry_5, sum_5} = compress(sum_4, carry_4, carry_3);
+
+      always @(posedge clk) begin
+        if (take_slist) begin
+          sum_q   <= sum_5;
+          carry_q <= carry_5;
+        end
+      end
+
+      assign ls_quad[k*TQ_LS_BITS+:TQ_LS_BITS] = sum_q + carry_q;
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // Slot halves
@@ -604,7 +652,7 @@ module tq_regs_ws (
         end
 
         if (mine_ls) begin
-          ls_q[ls_list_q*LIST_LS_W+:LIST_LS_W] <= ls_quad_q;
+          ls_q[ls_list_q*LIST_LS_W+:LIST_LS_W] <= ls_quad;
         end
       end
     end
