@@ -172,20 +172,6 @@ module tq_regs_ws (
     end
   endfunction
 
-  // 3:2 compression of three rows, carry row above the sum row
-  /* verilator lint_off UNUSEDSIGNAL */
-  function [2*TQ_LS_BITS-1:0] compress;
-    input [TQ_LS_BITS-1:0] a;
-    input [TQ_LS_BITS-1:0] b;
-    input [TQ_LS_BITS-1:0] c;
-    reg [TQ_LS_BITS-1:0] major;
-    begin
-      major    = (a & b) | (a & c) | (b & c);
-      compress = {major[TQ_LS_BITS-2:0], 1'b0, a ^ b ^ c};
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   function [5:0] chroma_qpi;
     input [5:0] qp;
     input [4:0] offset;
@@ -215,11 +201,9 @@ module tq_regs_ws (
   reg addr_valid_q;
   reg rd1_valid_q;
   reg rd2_valid_q;
-  reg ls_valid_q;
   reg [1:0] done_q;
 
-  wire finish = busy_q && !prep_q && gen_done_q && !addr_valid_q && !rd1_valid_q && !rd2_valid_q &&
-      !ls_valid_q;
+  wire finish = busy_q && !prep_q && gen_done_q && !addr_valid_q && !rd1_valid_q && !rd2_valid_q;
   wire launch_start = pre_s1_start && (!busy_q || finish || (pre_s1_slot == slot_q));
   wire launch_pend = !launch_start && pend_valid_q && (!busy_q || finish);
   wire launch = launch_start || launch_pend;
@@ -466,6 +450,7 @@ module tq_regs_ws (
   wire [          1:0] ls_comp = list_comp(rd1_index_q[2:0]);
   reg  [          2:0] ls_mod;
   reg  [  VWORD_W-1:0] ls_vbase_q;
+  reg                  ls_valid_q;
   reg  [          2:0] ls_list_q;
   wire [LIST_LS_W-1:0] ls_quad;
 
@@ -500,9 +485,9 @@ module tq_regs_ws (
 
   // The multiply stops at its carry-save rows, and the carry add is done a cycle later on
   // the way into the halves. A base byte loads up to eight multipliers and each product is
-  // stored in twelve places, and the two do not fit in one cycle together. The last list is
-  // stored two cycles after its quad, still ahead of the last multiplier quad, and the done
-  // flag does not move.
+  // stored in twelve places, and the two do not fit in one cycle together. finish does not
+  // wait for this stage, because the last list is stored two cycles after its quad and the
+  // twelve multiplier quads are read after it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ls_valid_q <= 1'b0;
@@ -516,6 +501,20 @@ module tq_regs_ws (
       ls_list_q <= rd2_index_q[2:0];
     end
   end
+
+  // 3:2 compression of three rows, carry row above the sum row
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [2*TQ_LS_BITS-1:0] compress;
+    input [TQ_LS_BITS-1:0] a;
+    input [TQ_LS_BITS-1:0] b;
+    input [TQ_LS_BITS-1:0] c;
+    reg [TQ_LS_BITS-1:0] major;
+    begin
+      major    = (a & b) | (a & c) | (b & c);
+      compress = {major[TQ_LS_BITS-2:0], 1'b0, a ^ b ^ c};
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar k;
   genvar r;
