@@ -250,7 +250,8 @@ module tq_regs_ws_chk (
     input logic        tbl_grant,
     input logic [ 2:0] addr_phase_q,
     input logic        rd2_valid_q,
-    input logic [ 2:0] rd2_phase_q
+    input logic [ 2:0] rd2_phase_q,
+    input logic        ls_valid_q
 );
 
   // Quads of one fetch, and the cycles from launch to finish with the RAM free
@@ -303,6 +304,10 @@ module tq_regs_ws_chk (
   else $error("fetch running %0d cycles, %0d taken by APB", age, stolen);
   a_finish_exact :
   assert property (finish |-> age == FINISH_AGE + stolen);
+
+  // the registered level scales are written before the fetch can finish
+  a_lists_before_finish :
+  assert property (finish |-> !ls_valid_q);
 
 endmodule
 
