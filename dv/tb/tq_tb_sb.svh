@@ -312,12 +312,14 @@ class tq_stream_mirror;
   bit     open_unknown;  // a dropped picture started, whose end is not defined
   longint changed;  // cycle of the last mirrored change
   longint switched;  // cycle of the last commit write or commit taken
+  longint started;  // cycle of the latest picture start
 
   function new(int stream);
     active_bank = 2 * stream + 1;
     shadow_bank = 2 * stream;
     changed     = -100;
     switched    = -100;
+    started     = -100;
   endfunction
 endclass
 
@@ -391,6 +393,7 @@ class tq_scoreboard;
   int rec_done_count[int];
   int pix_done_count[int];
   longint abort_seq[int];  // MBs accepted when the abort was taken
+  longint closed_cycle[int];  // cycle the last MB of a picture left, by stream x 16 + tag
   int aborts_ignored;
   bit abort_ignored_sent;
 
@@ -451,6 +454,7 @@ class tq_scoreboard;
     pix_done_count.delete();
     abort_ignored_sent = 1'b0;
     abort_seq.delete();
+    closed_cycle.delete();
     groups.delete();
     resync_groups = 1'b1;
     entering = 1'b0;
@@ -536,7 +540,8 @@ class tq_scoreboard;
         int stream = stray_stream.pop_front();
         int tag = stray_tag.pop_front();
         void'(stray_due.pop_front());
-        if (is_open(stream, tag) && !abort_gen.exists(16 * stream + tag)) take_abort(stream, tag);
+        if (open_for_abort(stream, tag, 1) && !abort_gen.exists(16 * stream + tag))
+          take_abort(stream, tag);
       end
 
       // The descriptor is handled ahead of the APB transfer of the same edge:
@@ -727,6 +732,7 @@ class tq_scoreboard;
       m.pic_started = 1'b1;
       m.tag = tag;
       m.changed = sys.cycle;
+      m.started = sys.cycle;
       pic_gen.delete(16 * stream + tag);
       starts_gen.push_back(m.gen);
       if (m.active_valid && m.sampled_enable) m.open_tags.push_back(tag);
@@ -1108,8 +1114,22 @@ class tq_scoreboard;
     return 1'b0;
   endfunction
 
+  // The engine accepts an abort while the picture is open and also in the
+  // cycle its last MB leaves, one cycle after the edge of the later TLAST.
+  // The mirror closes the picture at that edge, so an abort taken up to slack
+  // edges after it still finds the picture.
+  function bit open_for_abort(int stream, int tag, int slack);
+    int key = 16 * stream + tag;
+    if (is_open(stream, tag)) return 1'b1;
+    return closed_cycle.exists(key) && closed_cycle[key] >= sys.cycle - slack;
+  endfunction
+
+  // An ABORT write is taken at its completing edge, a cycle ahead of the
+  // engine. One completing at the edge of a picture start of its stream is
+  // taken before that start, so it cannot name the new picture.
   function void abort(int stream, int tag);
-    if (!is_open(stream, tag)) begin
+    if (!open_for_abort(stream, tag, 0) ||
+        (st[stream].started == sys.cycle && st[stream].tag == tag)) begin
       aborts_ignored++;
       abort_ignored_sent = 1'b1;
       must_set(TB_ERR_ABORT_IGNORED);
@@ -1209,6 +1229,7 @@ class tq_scoreboard;
     bank_free[e.bank] = sys.cycle;
     if (e.mb.mbx == bank_cfg[e.bank].width_mbs - 1 && e.mb.mby == bank_cfg[e.bank].height_mbs - 1) begin
       close_picture(e.stream, e.tag);
+      closed_cycle[16*e.stream+e.tag] = sys.cycle;
       st[e.stream].changed = sys.cycle;
     end
   endfunction
