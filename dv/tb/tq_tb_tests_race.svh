@@ -26,6 +26,7 @@ class tq_race_tests extends tq_err_tests;
   int         reached     [3]      [int];
   int         tries       [3]      [int];
   int         orders      [2];  // rounds with A's marker first, with B's first
+  bit         strict_own;  // judge SRC_MALFORMED at d = -1 too
 
   function new(tq_env env);
     super.new(env);
@@ -121,8 +122,10 @@ class tq_race_tests extends tq_err_tests;
   // Naming the stray's own picture, a write accepted before the transfer
   // (d <= -2) leaves the stray an MB of an aborted picture, discarded and not
   // malformed, and one accepted after it (d >= 0) finds the stray misplaced.
-  // A write accepted in the transfer cycle (d = -1) may go either way, so
-  // SRC_MALFORMED is not checked there.
+  // A write accepted in the transfer cycle (d = -1) may go either way here,
+  // so SRC_MALFORMED is not checked there unless strict_own is set. The
+  // interface discards a descriptor taken at a later edge than the one that
+  // completes the write, and port_cycles holds d = -1 to that.
   function void expect_outcome(int kind, int d, int a_key, int b_key, output int markers[$],
                                output int malformed, output int ignored);
     markers.delete();
@@ -135,7 +138,7 @@ class tq_race_tests extends tq_err_tests;
       end
       NAMES_OWN: begin
         markers   = '{b_key};
-        malformed = (d <= -2) ? 0 : (d == -1) ? -1 : 1;
+        malformed = (d <= -2 || (d == -1 && strict_own)) ? 0 : (d == -1) ? -1 : 1;
         ignored   = (d >= 2);
       end
       default: begin
