@@ -28,6 +28,7 @@ package tq_tb_pkg;
   typedef class tq_abort_out_tests;
   typedef class tq_probe_tests;
   typedef class tq_err_tests;
+  typedef class tq_ports_tests;
   `include "tq_tb_tests.svh"
   `include "tq_tb_me.svh"
   `include "tq_tb_tests_ctrl.svh"
@@ -40,5 +41,6 @@ package tq_tb_pkg;
   `include "tq_tb_tests_err.svh"
   `include "tq_tb_tests_wide.svh"
   `include "tq_tb_tests_race.svh"
+  `include "tq_tb_tests_ports.svh"
 
 endpackage

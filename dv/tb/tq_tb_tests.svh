@@ -854,6 +854,7 @@ class tq_tests;
       "stray_closed", "cand_missing_rule", "abort_bank_race": tq_err_tests::launch(env, name);
       "wide_256":       tq_wide_tests::launch(env, name);
       "abort_stray_race": tq_race_tests::launch(env, name);
+      "port_cycles":    tq_ports_tests::launch(env);
       "zero_cand":      zero_cand();
       "regs":           regs();
       "reset_mid":      reset_mid();
