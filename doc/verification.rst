@@ -181,6 +181,9 @@ wide_256            256 x 2 pictures across the row end: I, P with
 abort_stray_race    a misplaced descriptor against an ABORT write from 3
                     cycles before to 4 after, naming either picture or a
                     closed one, with the offsets measured at the ports
+port_cycles         every cycle and beat figure that the interface states at
+                    the ports, each boundary reached from both sides and
+                    measured at the ports (Section 4.5)
 =================== ==========================================================
 
 4.1 Random probe
@@ -493,6 +496,112 @@ unless some round rejects a write in the cycle before the last release and
 some round accepts one in the release cycle itself. A write accepted one
 cycle too early or rejected one cycle too late therefore fails the
 scoreboard's check.
+
+4.5 Cycles at the ports
+-----------------------
+
+``port_cycles`` holds the engine to the cycles that the interface chapter
+states at its ports, and reads them only there. Watchers sample the five ports
+at every rising edge and log each source packet, group, record, pixel packet
+and APB transfer with the edges of its first TVALID, its first beat and its
+TLAST. Throughout the test, every source descriptor must follow the previous
+TLAST by at least three edges (two idle cycles), and neither input TREADY may
+change between clock edges, because both come from flops. The test then runs
+the cases below in order, with no gaps on the inputs and both outputs ready
+unless a case holds one.
+
+1. MBs are sent one at a time to an idle engine. Each must transfer its 48
+   pixel beats on the 48 edges after its descriptor. After each MB, PERF_MBS
+   must count it, PERF_BUSY must grow by exactly PERF_LAST, PERF_MAX must be
+   the largest PERF_LAST, and PERF_LAST must be shorter than the span from
+   the descriptor to the first TVALID of the record. PERF_BUSY must not move
+   in 300 idle cycles.
+2. irq must be low at the first edge after an IRQ_EN write completes and high
+   at the second, and the reverse after the ERR clear, because the register
+   file acts one cycle after the completing edge.
+3. The groups of a P picture are sent before any of its MBs. The candidate
+   input may take at most four beats of them.
+4. Four MBs of a disabled stream and four of a stream without a bank are sent
+   back to back. Each must transfer at one beat a cycle and be dropped.
+5. A held (0,0) descriptor is raced against an APB write, and the outcome of
+   each offset follows the Concurrent requests section: S_COMMIT completing
+   from two edges before the transfer to one after (S_STATUS and the
+   generation of the first record), S_CTRL one edge before and at it
+   (records, MB_DROPPED and ENABLED), an ABORT write naming the new picture
+   from one edge before to one after (ABORT_IGNORED, records and markers), an
+   ABORT write naming an older open picture at the transfer and one edge
+   after, with a commit taken by the start (generation of both markers), and
+   a write to the bank that the start turns into the shadow, whose access
+   phase begins two edges before, at and one edge after the transfer
+   (PSLVERR and WRITE_REJECT).
+6. The pixel output is opened one cycle at a time until the TLAST beat of a
+   picture's last MB waits, and one more ready cycle then sets the edge of
+   that TLAST. An ABORT write completing one edge before or at it must give
+   both markers, and one completing an edge later ABORT_IGNORED. A misplaced
+   descriptor of the same picture two edges or one edge before it must give
+   both markers, and one at that edge none, with SRC_MALFORMED every time.
+7. The round of ``abort_stray_race`` that names the stray's own picture runs
+   at offsets -1 and 0, and SRC_MALFORMED is judged at -1 as well. A stray
+   taken one edge after the ABORT write completes must be discarded without
+   SRC_MALFORMED. ``abort_stray_race`` leaves that offset free.
+8. Picture A holds its last MB in stage 3 behind the stalled pixel output and
+   MB (0,0) of picture B waits in stage 2. MB (1,0) of B then arrives 21
+   beats long while an ABORT write names A, two and three edges after the
+   short packet's TLAST, and, with the group held back, three and four edges
+   after the group's beat. The marker that leads must be that of the abort
+   accepted first, three edges after the TLAST or four after the group,
+   whichever is later, with the write winning a meet. Two ABORT writes back
+   to back then name two open pictures in either order, and the markers must
+   follow the writes.
+9. After a reset, a descriptor, a group header and an ID read are presented
+   in the first cycle. The read must complete with two wait states, and the
+   beats must be taken as a descriptor and a group header. The interface does
+   not fix the edge at which TREADY first rises after reset, so the wait is
+   printed beside that of an idle engine.
+
+Each race is aimed by holding the descriptor, the group or the TLAST beat and
+starting an APB transfer at a clock edge, and the edges are then read from
+the logs. Every outcome is judged by the offset measured, not the one aimed.
+A round that misses its offset is aimed again by the slip, up to three times,
+and the test fails unless every offset is reached. Each check was shown to
+fail in a copy of the testbench whose expectation was moved by one edge or
+one beat. The TREADY check, the PERF_LAST bound and the order of the two
+back-to-back markers were reversed instead, because they have no figure to
+move by one.
+
+For items 5 and 6, the scoreboard takes an ABORT write that
+completes at the edge of a picture start of its stream before that start, so
+that the write cannot name the new picture. It also finds a picture open for
+an abort until the cycle in which its last MB leaves, one edge after the
+later TLAST. Before, the mirror closed the picture at the TLAST edge, in no
+fixed order with an APB transfer of the same edge, and it would have aborted
+a new picture named by a write completing with its start. No other test
+reached either case.
+
+Table 3e gives the figures that ``make test-one TEST=port_cycles`` printed on
+the RTL of commit 686a2e5. The PERF_LAST figures are those of the first MB of
+the picture and of the three after it.
+
+Table 3e. Cycles at the ports.
+
+========================================== ================= ======== ========
+Figure                                     Interface         Seed 1   Seed 2
+========================================== ================= ======== ========
+Fewest edges from a TLAST to a descriptor  at least 3        3        3
+Source packets held to one beat a cycle    all               13 of 13 13 of 13
+Candidate beats taken with no MB           at most 4         4        4
+Descriptor wait of an idle engine, edges                     0        0
+Descriptor wait after reset, edges                           1        1
+PERF_LAST of the idle MBs, cycles                            403, 438 403, 438
+Race offsets reached                       all               26 of 26 26 of 26
+Records and pixel packets compared         every MB          156      156
+========================================== ================= ======== ========
+
+Every run passed. Two rules of the Abort section are not checked, because
+the ports do not show the cycle they depend on: a short packet's abort comes
+a cycle later when stage 1 releases or drops a stage-2 MB in that cycle, and
+an internal abort that meets an ABORT write keeps the generation of the cycle
+in which it was raised.
 
 5 Pruned policy
 ===============
