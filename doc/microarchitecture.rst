@@ -623,8 +623,8 @@ synchronized reset, so no port accepts a transfer while the engine is in
 reset.
 
 Each input stream enters through a ``tq_axis_skid`` buffer, so the port
-inputs reach flops directly or through their enables, and the source TLAST
-also clears the buffer's ready flop. tq_regs samples the APB request
+inputs reach flops directly or through their enables and one select, and the
+source TLAST also clears the buffer's ready flop. tq_regs samples the APB request
 in its setup or first access cycle and decides it in the next cycle. It then
 lets a write take effect in the cycle after the transfer completes, because
 a descriptor reaches tq_regs one cycle after its port transfer. The source

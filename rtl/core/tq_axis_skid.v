@@ -25,29 +25,39 @@ module tq_axis_skid #(
   // ---------------------------------------------------------------------------
   // Entries
   // ---------------------------------------------------------------------------
-  reg  [      1:0] valid_q;
-  reg  [WIDTH-1:0] data_q                     [0:1];
-  reg  [      1:0] last_q;
-  reg              wr_ptr_q;
-  reg              rd_ptr_q;
+  // The oldest beat always sits in the out entry, so the ingest side is driven from flops
+  // and its field decode has no read mux in front of it. The spare entry copies every port
+  // beat, which keeps the ingest ready off its enables, but is valid only for a beat that
+  // arrives while the out entry is held. The ready flop never lets a beat in while both
+  // are full.
+  reg              out_valid_q;
+  reg  [WIDTH-1:0] out_data_q;
+  reg              out_last_q;
+  reg              spare_valid_q;
+  reg  [WIDTH-1:0] spare_data_q;
+  reg              spare_last_q;
   reg              ready_q;
   reg              head_q;
 
   wire             push = s_tvalid && ready_q;
-  wire             pop = m_tvalid && m_tready;
+  wire             pop = out_valid_q && m_tready;
+  wire             out_free = !out_valid_q || m_tready;
+  wire             push_out = push && out_free;
 
   assign s_tready = ready_q;
-  assign m_tvalid = valid_q[rd_ptr_q];
-  assign m_tdata  = data_q[rd_ptr_q];
-  assign m_tlast  = last_q[rd_ptr_q];
+  assign m_tvalid = out_valid_q;
+  assign m_tdata  = out_data_q;
+  assign m_tlast  = out_last_q;
 
-  // port beats reach the entries through their write enables only
+  // port beats reach the entries through one select and their write enables
   always @(posedge clk) begin
-    if (push && !wr_ptr_q) begin
-      data_q[0] <= s_tdata;
+    if (out_free && spare_valid_q) begin
+      out_data_q <= spare_data_q;
+    end else if (push_out) begin
+      out_data_q <= s_tdata;
     end
-    if (push && wr_ptr_q) begin
-      data_q[1] <= s_tdata;
+    if (push) begin
+      spare_data_q <= s_tdata;
     end
   end
 
@@ -56,7 +66,7 @@ module tq_axis_skid #(
   // ---------------------------------------------------------------------------
   // The ready flop assumes a beat arrives whenever it is high, so the port side never
   // reaches it, and a ready ingest side keeps the port ready.
-  wire [1:0] count = {1'b0, valid_q[0]} + {1'b0, valid_q[1]};
+  wire [1:0] count = {1'b0, out_valid_q} + {1'b0, spare_valid_q};
   wire [1:0] fill = count + {1'b0, ready_q} - {1'b0, pop};
   wire       room = (fill != 2'd2);
 
@@ -70,23 +80,32 @@ module tq_axis_skid #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q  <= 2'b00;
-      last_q   <= 2'b00;
-      wr_ptr_q <= 1'b0;
-      rd_ptr_q <= 1'b0;
-      ready_q  <= 1'b0;
-      head_q   <= 1'b1;
+      out_valid_q   <= 1'b0;
+      out_last_q    <= 1'b0;
+      spare_valid_q <= 1'b0;
+      spare_last_q  <= 1'b0;
+      ready_q       <= 1'b0;
+      head_q        <= 1'b1;
     end else begin
       ready_q <= ready_next;
       if (push) begin
-        valid_q[wr_ptr_q] <= 1'b1;
-        last_q[wr_ptr_q]  <= s_tlast;
-        wr_ptr_q          <= !wr_ptr_q;
-        head_q            <= s_tlast;
+        head_q <= s_tlast;
       end
-      if (pop) begin
-        valid_q[rd_ptr_q] <= 1'b0;
-        rd_ptr_q          <= !rd_ptr_q;
+
+      if (out_free) begin
+        out_valid_q   <= spare_valid_q || push;
+        spare_valid_q <= 1'b0;
+      end else if (push) begin
+        spare_valid_q <= 1'b1;
+      end
+
+      if (out_free && spare_valid_q) begin
+        out_last_q <= spare_last_q;
+      end else if (push_out) begin
+        out_last_q <= s_tlast;
+      end
+      if (push) begin
+        spare_last_q <= s_tlast;
       end
     end
   end
