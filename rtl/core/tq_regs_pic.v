@@ -90,13 +90,26 @@ module tq_regs_pic (
   // ---------------------------------------------------------------------------
   // A malformed-source abort from stage 1 waits while an ABORT write completes
   wire abort_internal = pre_abort_valid && !abort_write;
+  wire abort_request = abort_write || abort_internal;
   wire [TQ_STREAM_W-1:0] abort_stream = abort_write ? abort_write_stream : pre_abort_stream;
   wire [TQ_TAG_W-1:0] abort_tag = abort_write ? abort_write_tag : pre_abort_tag;
-  wire abort_cur = cur_open_q[abort_stream] && cur_tag_q[abort_stream] == abort_tag;
-  wire abort_prev = prev_open_q[abort_stream] && prev_tag_q[abort_stream] == abort_tag;
-  wire abort_accept = (abort_write || abort_internal) && (abort_cur || abort_prev);
 
-  assign abort_ignored  = abort_write && !(abort_cur || abort_prev);
+  // The tag is compared in every stream at once, so the late stage-1 request reaches the
+  // close terms without a select by stream.
+  reg [TQ_STREAMS-1:0] abort_cur_hit;
+  reg [TQ_STREAMS-1:0] abort_prev_hit;
+
+  always @(*) begin
+    for (s = 0; s < TQ_STREAMS; s = s + 1) begin
+      abort_cur_hit[s]  = abort_stream == s[2:0] && cur_open_q[s] && cur_tag_q[s] == abort_tag;
+      abort_prev_hit[s] = abort_stream == s[2:0] && prev_open_q[s] && prev_tag_q[s] == abort_tag;
+    end
+  end
+
+  wire abort_found = |(abort_cur_hit | abort_prev_hit);
+  wire abort_accept = abort_request && abort_found;
+
+  assign abort_ignored  = abort_write && !abort_found;
   assign regs_abort_ack = abort_internal;
 
   // ---------------------------------------------------------------------------
@@ -114,9 +127,8 @@ module tq_regs_pic (
           drop_tag == prev_tag_q[s];
       retire_prev = out_dq_retire && retire_last && retire_stream == s[2:0] && prev_open_q[s] &&
           retire_tag == prev_tag_q[s];
-      close_prev[s] = drop_prev || retire_prev ||
-          (abort_accept && abort_stream == s[2:0] && abort_prev);
-      close_cur[s] = (abort_accept && abort_stream == s[2:0] && abort_cur) ||
+      close_prev[s] = drop_prev || retire_prev || (abort_request && abort_prev_hit[s]);
+      close_cur[s] = (abort_request && abort_cur_hit[s]) ||
           (!drop_prev && pre_dq_drop && drop_last && drop_stream == s[2:0] &&
            drop_tag == cur_tag_q[s]) ||
           (!retire_prev && out_dq_retire && retire_last && retire_stream == s[2:0] &&
