@@ -85,6 +85,18 @@ module tq_axis_skid_chk #(
   assert property (disable iff (1'b0) !rst_n && started |-> !s_tready)
   else $error("port ready in reset");
 
+  // head_q names the next port beat as a packet head, the first beat after reset included
+  logic port_head;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) port_head <= 1'b1;
+    else if (push) port_head <= s_tlast;
+  end
+
+  a_head_flag :
+  assert property (head_q == port_head)
+  else $error("head flag %0d where the port beats give %0d", head_q, port_head);
+
   // With the head gate, a packet head leaves in the cycle after it was taken.
   if (HEAD_GATE != 0) begin : g_head
     a_head_next_cycle :
