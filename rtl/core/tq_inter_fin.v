@@ -75,10 +75,17 @@ module tq_inter_fin (
   localparam integer LR_LEVELS = 6;
   localparam integer J_W = LR_FULL_W + 1;
   localparam integer J_LEVELS = 6;
+  localparam integer RATE_LEVELS = 5;
 
-  // steps: luma rows 0 to 3, then Cb and Cr
-  localparam [2:0] STEP_CB = 3'd4;
-  localparam [2:0] STEP_CR = 3'd5;
+  // one-hot steps: luma rows 0 to 3, then Cb and Cr
+  localparam integer STEPS = 6;
+  localparam integer STEP_CB = 4;
+  localparam integer STEP_CR = 5;
+  localparam [STEPS-1:0] STEP_ROW0_HOT = 6'b000001;
+  localparam [STEPS-1:0] STEP_CB_HOT = 6'b010000;
+
+  // J against a held best, T - 16 (best + tie) in two's complement
+  localparam integer CMP_W = TQ_COST_BITS + TQ_LR_SHIFT + 2;
 
   // states
   localparam integer FIN_ST_W = 4;
@@ -160,10 +167,11 @@ module tq_inter_fin (
   reg [FIN_ST_W-1:0] fin_st;
   reg [TQ_RATE_BITS-1:0] fin_rate_p2;
   reg [TQ_LAMBDA_BITS-1:0] fin_lambda;
+  reg [TQ_SSD_BITS-1:0] fin_ssd;
 
   assign fin_release = (fin_st == FIN_PICK);
 
-  reg [2:0] fin_step;
+  reg [STEPS-1:0] fin_step;
   reg fin_step_first;
   reg [LR_FULL_W-1:0] fin_lr_sum_p2;
   reg [LR_FULL_W-1:0] fin_lr_carry_p2;
@@ -180,61 +188,81 @@ module tq_inter_fin (
   reg [1:0] step_ctx[0:3];
   reg [TQ_CAT_W-1:0] step_cat;
   integer b;
+  integer st;
 
+  // The one-hot step gates each block's own counts into an AND-OR, so no
+  // index is decoded between the step register and the context class.
   always @(*) begin : step_ctx_comb
     reg [TQ_NZ_BITS-1:0] na;
     reg [TQ_NZ_BITS-1:0] nb;
+    reg [TQ_NZ_BITS-1:0] tc;
     reg av_a;
     reg av_b;
+    reg [TQ_NZ_BITS-1:0] step_na;
+    reg [TQ_NZ_BITS-1:0] step_nb;
+    reg step_av_a;
+    reg step_av_b;
     reg [4:0] idx;
     reg [4:0] idx_a;
     reg [4:0] idx_b;
     reg cr;
-    step_cat = fin_step[2] ? TQ_CAT_CHROMA_AC : TQ_CAT_LUMA_4X4;
-    cr = fin_step[0];
+    step_cat = (fin_step[STEP_CB] || fin_step[STEP_CR]) ? TQ_CAT_CHROMA_AC : TQ_CAT_LUMA_4X4;
     for (b = 0; b < 4; b = b + 1) begin
-      if (!fin_step[2]) begin
-        // luma row fin_step, column b
-        idx   = {1'b0, fin_step[1:0], b[1:0]};
-        idx_a = idx - 5'd1;
-        idx_b = idx - 5'd4;
-        if (b != 0) begin
-          av_a = 1'b1;
-          na   = counts_pad[TQ_NZ_BITS*idx_a+:TQ_NZ_BITS];
+      na   = {TQ_NZ_BITS{1'b0}};
+      nb   = {TQ_NZ_BITS{1'b0}};
+      tc   = {TQ_NZ_BITS{1'b0}};
+      av_a = 1'b0;
+      av_b = 1'b0;
+      for (st = 0; st < STEPS; st = st + 1) begin
+        if (st < STEP_CB) begin
+          // luma row st, column b
+          idx   = {1'b0, st[1:0], b[1:0]};
+          idx_a = idx - 5'd1;
+          idx_b = idx - 5'd4;
+          if (b != 0) begin
+            step_av_a = 1'b1;
+            step_na   = counts_pad[TQ_NZ_BITS*idx_a+:TQ_NZ_BITS];
+          end else begin
+            step_av_a = nbr_avail[TQ_AV_LEFT];
+            step_na   = nbr_left_nz[TQ_NZ_BITS*st[1:0]+:TQ_NZ_BITS];
+          end
+          if (st != 0) begin
+            step_av_b = 1'b1;
+            step_nb   = counts_pad[TQ_NZ_BITS*idx_b+:TQ_NZ_BITS];
+          end else begin
+            step_av_b = nbr_avail[TQ_AV_TOP];
+            step_nb   = nbr_top_nz[TQ_NZ_BITS*b+:TQ_NZ_BITS];
+          end
         end else begin
-          av_a = nbr_avail[TQ_AV_LEFT];
-          na   = nbr_left_nz[TQ_NZ_BITS*fin_step[1:0]+:TQ_NZ_BITS];
+          // chroma block b of component cr
+          cr    = (st == STEP_CR);
+          idx   = {2'b10, cr, b[1:0]};
+          idx_a = idx - 5'd1;
+          idx_b = idx - 5'd2;
+          if (b[0]) begin
+            step_av_a = 1'b1;
+            step_na   = counts_pad[TQ_NZ_BITS*idx_a+:TQ_NZ_BITS];
+          end else begin
+            step_av_a = nbr_avail[TQ_AV_LEFT];
+            step_na   = cr ? nbr_left_nz_cr[TQ_NZ_BITS*b[1]+:TQ_NZ_BITS] :
+                nbr_left_nz_cb[TQ_NZ_BITS*b[1]+:TQ_NZ_BITS];
+          end
+          if (b[1]) begin
+            step_av_b = 1'b1;
+            step_nb   = counts_pad[TQ_NZ_BITS*idx_b+:TQ_NZ_BITS];
+          end else begin
+            step_av_b = nbr_avail[TQ_AV_TOP];
+            step_nb   = cr ? nbr_top_nz_cr[TQ_NZ_BITS*b[0]+:TQ_NZ_BITS] :
+                nbr_top_nz_cb[TQ_NZ_BITS*b[0]+:TQ_NZ_BITS];
+          end
         end
-        if (fin_step[1:0] != 2'd0) begin
-          av_b = 1'b1;
-          nb   = counts_pad[TQ_NZ_BITS*idx_b+:TQ_NZ_BITS];
-        end else begin
-          av_b = nbr_avail[TQ_AV_TOP];
-          nb   = nbr_top_nz[TQ_NZ_BITS*b+:TQ_NZ_BITS];
-        end
-      end else begin
-        // chroma block b of component cr
-        idx   = {2'b10, cr, b[1:0]};
-        idx_a = idx - 5'd1;
-        idx_b = idx - 5'd2;
-        if (b[0]) begin
-          av_a = 1'b1;
-          na   = counts_pad[TQ_NZ_BITS*idx_a+:TQ_NZ_BITS];
-        end else begin
-          av_a = nbr_avail[TQ_AV_LEFT];
-          na   = cr ? nbr_left_nz_cr[TQ_NZ_BITS*b[1]+:TQ_NZ_BITS] :
-              nbr_left_nz_cb[TQ_NZ_BITS*b[1]+:TQ_NZ_BITS];
-        end
-        if (b[1]) begin
-          av_b = 1'b1;
-          nb   = counts_pad[TQ_NZ_BITS*idx_b+:TQ_NZ_BITS];
-        end else begin
-          av_b = nbr_avail[TQ_AV_TOP];
-          nb   = cr ? nbr_top_nz_cr[TQ_NZ_BITS*b[0]+:TQ_NZ_BITS] :
-              nbr_top_nz_cb[TQ_NZ_BITS*b[0]+:TQ_NZ_BITS];
-        end
+        na   = na | ({TQ_NZ_BITS{fin_step[st]}} & step_na);
+        nb   = nb | ({TQ_NZ_BITS{fin_step[st]}} & step_nb);
+        tc   = tc | ({TQ_NZ_BITS{fin_step[st]}} & counts_pad[TQ_NZ_BITS*idx+:TQ_NZ_BITS]);
+        av_a = av_a | (fin_step[st] & step_av_a);
+        av_b = av_b | (fin_step[st] & step_av_b);
       end
-      step_tc[b]  = counts_pad[TQ_NZ_BITS*idx+:TQ_NZ_BITS];
+      step_tc[b]  = tc;
       step_ctx[b] = ctx_class(av_a, na, av_b, nb);
     end
   end
@@ -320,7 +348,7 @@ module tq_inter_fin (
   wire [3*J_W-1:0] j_rows = {
     {1'b0, fin_lr_carry_p2},
     {1'b0, fin_lr_sum_p2},
-    {{(J_W - TQ_SSD_BITS - TQ_LR_SHIFT) {1'b0}}, job_ssd, {TQ_LR_SHIFT{1'b0}}}
+    {{(J_W - TQ_SSD_BITS - TQ_LR_SHIFT) {1'b0}}, fin_ssd, {TQ_LR_SHIFT{1'b0}}}
   };
   wire [J_W-1:0] j_sum;
   wire [J_W-1:0] j_carry;
@@ -345,9 +373,85 @@ module tq_inter_fin (
       .sum(j_total)
   );
 
+  // Compares of J with the held bests, from the same carry-save terms. J is
+  // below best + tie exactly when T - 16 (best + tie) is negative, and
+  // -16 (best + tie) is 16 (~best) + 16 (1 - tie). An inter tie goes to the
+  // lower shape, chroma keeps the first mode of equal cost.
+  wire p_tie = ({1'b0, fin_shape} < inter_p_type);
+  wire [CMP_W-1:0] t_ssd_row = {
+    {(CMP_W - TQ_SSD_BITS - TQ_LR_SHIFT) {1'b0}}, fin_ssd, {TQ_LR_SHIFT{1'b0}}
+  };
+  wire [CMP_W-1:0] t_sum_row = {{(CMP_W - LR_FULL_W) {1'b0}}, fin_lr_sum_p2};
+  wire [CMP_W-1:0] t_carry_row = {{(CMP_W - LR_FULL_W) {1'b0}}, fin_lr_carry_p2};
+  wire [5*CMP_W-1:0] p_cmp_rows = {
+    {{(CMP_W - TQ_LR_SHIFT - 1) {1'b0}}, !p_tie, {TQ_LR_SHIFT{1'b0}}},
+    {~{{(CMP_W - TQ_COST_BITS - TQ_LR_SHIFT) {1'b0}}, inter_p_cost}, {TQ_LR_SHIFT{1'b0}}},
+    t_carry_row,
+    t_sum_row,
+    t_ssd_row
+  };
+  wire [5*CMP_W-1:0] c_cmp_rows = {
+    {{(CMP_W - TQ_LR_SHIFT - 1) {1'b0}}, 1'b1, {TQ_LR_SHIFT{1'b0}}},
+    {~{{(CMP_W - TQ_COST_BITS - TQ_LR_SHIFT) {1'b0}}, inter_c_cost}, {TQ_LR_SHIFT{1'b0}}},
+    t_carry_row,
+    t_sum_row,
+    t_ssd_row
+  };
+  wire [CMP_W-1:0] p_cmp_sum;
+  wire [CMP_W-1:0] p_cmp_carry;
+  wire [CMP_W-1:0] p_cmp_diff;
+  wire [CMP_W-1:0] c_cmp_sum;
+  wire [CMP_W-1:0] c_cmp_carry;
+  wire [CMP_W-1:0] c_cmp_diff;
+  reg p_below_p2;
+  reg c_below_p2;
+
+  tq_csa_tree #(
+      .ROWS  (5),
+      .WIDTH (CMP_W),
+      .LEVELS(3)
+  ) u_p_cmp_csa (
+      .rows (p_cmp_rows),
+      .sum  (p_cmp_sum),
+      .carry(p_cmp_carry)
+  );
+
+  tq_add_prefix #(
+      .WIDTH (CMP_W),
+      .LEVELS(J_LEVELS)
+  ) u_p_cmp_add (
+      .a  (p_cmp_sum),
+      .b  (p_cmp_carry),
+      .sum(p_cmp_diff)
+  );
+
+  tq_csa_tree #(
+      .ROWS  (5),
+      .WIDTH (CMP_W),
+      .LEVELS(3)
+  ) u_c_cmp_csa (
+      .rows (c_cmp_rows),
+      .sum  (c_cmp_sum),
+      .carry(c_cmp_carry)
+  );
+
+  tq_add_prefix #(
+      .WIDTH (CMP_W),
+      .LEVELS(J_LEVELS)
+  ) u_c_cmp_add (
+      .a  (c_cmp_sum),
+      .b  (c_cmp_carry),
+      .sum(c_cmp_diff)
+  );
+
   // J bits below the shift and the index padding are not used
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = ^{j_total[TQ_LR_SHIFT-1:0], counts_pad[32*TQ_NZ_BITS-1:NZ_ALL_W]};
+  wire unused_ok = ^{
+    j_total[TQ_LR_SHIFT-1:0],
+    counts_pad[32*TQ_NZ_BITS-1:NZ_ALL_W],
+    p_cmp_diff[CMP_W-2:0],
+    c_cmp_diff[CMP_W-2:0]
+  };
   /* verilator lint_on UNUSEDSIGNAL */
 
   // job results
@@ -368,9 +472,8 @@ module tq_inter_fin (
 
   reg c_best_v;
 
-  wire c_better = !c_best_v || (fin_j_p2 < inter_c_cost);
-  wire p_better = !inter_p_valid || (fin_j_p2 < inter_p_cost) ||
-      ((fin_j_p2 == inter_p_cost) && ({1'b0, fin_shape} < inter_p_type));
+  wire c_better = !c_best_v || c_below_p2;
+  wire p_better = !inter_p_valid || p_below_p2;
   reg [POOL_BUFS-1:0] lfree_next;
   reg [POOL_BUFS-1:0] cfree_next;
 
@@ -419,7 +522,7 @@ module tq_inter_fin (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fin_st         <= FIN_IDLE;
-      fin_step       <= 3'd0;
+      fin_step       <= {STEPS{1'b0}};
       token_valid_p1 <= 1'b0;
       token_valid_p2 <= 1'b0;
       token_valid_p3 <= 1'b0;
@@ -447,11 +550,11 @@ module tq_inter_fin (
         end
         FIN_INIT: begin
           fin_st   <= FIN_TOKEN;
-          fin_step <= fin_inter ? 3'd0 : STEP_CB;
+          fin_step <= fin_inter ? STEP_ROW0_HOT : STEP_CB_HOT;
         end
         FIN_TOKEN: begin
-          fin_step <= fin_step + 1'b1;
-          if (fin_step == STEP_CR) begin
+          fin_step <= fin_step << 1;
+          if (fin_step[STEP_CR]) begin
             fin_st <= FIN_LOOKUP;
           end
         end
@@ -487,10 +590,25 @@ module tq_inter_fin (
   end
 
   // rate, lambda-rate and J
+  wire [TQ_RATE_BITS:0] base_rate;
+
+  tq_add_prefix #(
+      .WIDTH (TQ_RATE_BITS + 1),
+      .LEVELS(RATE_LEVELS)
+  ) u_base_add (
+      .a  ({1'b0, job_rest}),
+      .b  ({1'b0, job_dcr}),
+      .sum(base_rate)
+  );
+
   always @(posedge clk) begin
     if (fin_st == FIN_RATE) fin_lambda <= ws_lambda;
+
+    // The job's SSD is copied once, so the J stage does not start at the
+    // context select.
     if (fin_st == FIN_INIT) begin
-      fin_rate_p2 <= rate_add(job_rest, job_dcr);
+      fin_ssd     <= job_ssd;
+      fin_rate_p2 <= base_rate[TQ_RATE_BITS] ? {TQ_RATE_BITS{1'b1}} : base_rate[TQ_RATE_BITS-1:0];
     end else if (rate_step) begin
       fin_rate_p2 <= rate_add(fin_rate_p2, rate_addend);
     end
@@ -499,6 +617,8 @@ module tq_inter_fin (
     fin_lr_sum_p2 <= lr_sum;
     fin_lr_carry_p2 <= lr_carry;
     fin_j_p2 <= {{(TQ_COST_BITS - J_W + TQ_LR_SHIFT) {1'b0}}, j_total[J_W-1:TQ_LR_SHIFT]};
+    p_below_p2 <= p_cmp_diff[CMP_W-1];
+    c_below_p2 <= c_cmp_diff[CMP_W-1];
   end
 
   // best chroma mode and best candidate
