@@ -109,37 +109,52 @@ module tq_inter_mvp (
   assign src_tab[14] = {(TQ_MVP_W + 2) {1'b0}};
   assign src_tab[SRC_NONE] = {(TQ_MVP_W + 2) {1'b0}};
 
-  function signed [TQ_MV_W-1:0] median3;
+  // One-hot {c, b, a} of the median. Every pairwise compare is made on the
+  // inputs at once, so no compare waits on a min or max mux.
+  function [2:0] median_pick;
     input signed [TQ_MV_W-1:0] a;
     input signed [TQ_MV_W-1:0] b;
     input signed [TQ_MV_W-1:0] c;
-    reg signed [TQ_MV_W-1:0] lo;
-    reg signed [TQ_MV_W-1:0] hi;
+    reg a_lt_b;
+    reg c_below;
+    reg c_above;
     begin
-      lo = (a < b) ? a : b;
-      hi = (a < b) ? b : a;
-      median3 = (c < lo) ? lo : (c > hi) ? hi : c;
+      a_lt_b = (a < b);
+      c_below = a_lt_b ? (c < a) : (c < b);
+      c_above = a_lt_b ? (b < c) : (a < c);
+      median_pick = {
+        !c_below && !c_above,
+        (c_below && !a_lt_b) || (!c_below && c_above && a_lt_b),
+        (c_below && a_lt_b) || (!c_below && c_above && !a_lt_b)
+      };
     end
   endfunction
 
-  // 4 x (2 floor(log2(k + 1)) + 1) quarter bits
+  // 4 x (2 floor(log2(k + 1)) + 1) quarter bits, from the sign and from mag,
+  // which is v, or ~v = |v| - 1 below zero. So k >= 2^i is read from
+  // mag >= 2^i or, below zero, its low i bits all ones, and no negate is
+  // built. Those tests form a thermometer of floor(log2(k)).
   function [7:0] mvd_cost;
-    input [TQ_MVD_W-1:0] v;
-    reg [TQ_MVD_W-1:0] neg;
-    reg [TQ_MVD_W:0] k;
+    input neg;
+    input [TQ_MVD_W-1:0] mag;
+    reg [TQ_MVD_W:0] reach;
+    reg low_ones;
     reg [3:0] log2_k;
     integer i;
     begin
-      neg = ~v + 1'b1;
-      if (!v[TQ_MVD_W-1] && (v != {TQ_MVD_W{1'b0}})) begin
-        k = {v, 1'b0};
-      end else begin
-        k = {neg, 1'b0} + 1'b1;
+      low_ones = 1'b1;
+      reach = {(TQ_MVD_W + 1) {1'b0}};
+      for (i = 0; i < TQ_MVD_W; i = i + 1) begin
+        reach[i] = ((mag >> i) != {TQ_MVD_W{1'b0}}) || (neg && low_ones);
+        low_ones = low_ones && mag[i];
       end
-      log2_k = 4'd0;
-      for (i = 1; i <= TQ_MVD_W; i = i + 1) begin
-        if (k[i]) log2_k = i[3:0];
-      end
+      log2_k[3] = reach[7];
+      log2_k[2] = (reach[3] && !reach[7]) || (reach[11] && !reach[15]);
+      log2_k[1] = (reach[1] && !reach[3]) || (reach[5] && !reach[7]) ||
+          (reach[9] && !reach[11]) || (reach[13] && !reach[15]);
+      log2_k[0] = (reach[0] && !reach[1]) || (reach[2] && !reach[3]) ||
+          (reach[4] && !reach[5]) || (reach[6] && !reach[7]) || (reach[8] && !reach[9]) ||
+          (reach[10] && !reach[11]) || (reach[12] && !reach[13]) || (reach[14] && !reach[15]);
       mvd_cost = {1'b0, log2_k, 3'b100};
     end
   endfunction
@@ -239,21 +254,23 @@ module tq_inter_mvp (
   reg [TQ_MVP_W+1:0] neighbor_a;
   reg [TQ_MVP_W+1:0] neighbor_b;
   reg [TQ_MVP_W+1:0] neighbor_c;
+  reg [SRC_W-1:0] src_c_used;
+  reg only_a;
 
+  // Availability is looked up apart from the MVs, so each neighbor is read
+  // through one wide mux. When only A is available, B and C would copy it and
+  // every rule would give A, so the flag alone goes on to the median stage.
   always @(*) begin
+    // an unavailable C falls back to D
+    src_c_used = src_tab[src_c][TQ_MVP_W+1] ? src_c : src_d;
+
     neighbor_a = src_tab[src_a];
     neighbor_b = src_tab[src_b];
-    neighbor_c = src_tab[src_c];
+    neighbor_c = src_tab[src_c_used];
 
-    // an unavailable C falls back to D
-    if (!neighbor_c[TQ_MVP_W+1]) begin
-      neighbor_c = src_tab[src_d];
-    end
-
-    // only A available: B and C copy it
+    only_a = 1'b0;
     if (!neighbor_b[TQ_MVP_W+1] && !neighbor_c[TQ_MVP_W+1] && neighbor_a[TQ_MVP_W+1]) begin
-      neighbor_b = neighbor_a;
-      neighbor_c = neighbor_a;
+      only_a = 1'b1;
     end
   end
 
@@ -266,6 +283,7 @@ module tq_inter_mvp (
   reg [TQ_MVP_W+1:0] res_a_p2;
   reg [TQ_MVP_W+1:0] res_b_p2;
   reg [TQ_MVP_W+1:0] res_c_p2;
+  reg res_only_a_p2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -278,46 +296,68 @@ module tq_inter_mvp (
   end
 
   always @(posedge clk) begin
-    res_part_p2  <= part;
-    res_shape_p2 <= shape;
-    res_a_p2     <= neighbor_a;
-    res_b_p2     <= neighbor_b;
-    res_c_p2     <= neighbor_c;
+    res_part_p2   <= part;
+    res_shape_p2  <= shape;
+    res_a_p2      <= neighbor_a;
+    res_b_p2      <= neighbor_b;
+    res_c_p2      <= neighbor_c;
+    res_only_a_p2 <= only_a;
   end
 
   // ---------------------------------------------------------------------------
   // Median and directional rules
   // ---------------------------------------------------------------------------
-  reg [TQ_MVP_W-1:0] mvp_comb;
-  reg [         1:0] ref_count;
+  localparam [1:0] PICK_MEDIAN = 2'd0;
+  localparam [1:0] PICK_A = 2'd1;
+  localparam [1:0] PICK_B = 2'd2;
+  localparam [1:0] PICK_C = 2'd3;
+
+  reg [1:0] mvp_pick;
+  reg [1:0] ref_count;
 
   always @(*) begin
     ref_count = {1'b0, res_a_p2[TQ_MVP_W]} + {1'b0, res_b_p2[TQ_MVP_W]} +
         {1'b0, res_c_p2[TQ_MVP_W]};
 
-    mvp_comb = {
-      median3(
-        res_a_p2[TQ_MVP_W-1:TQ_MV_W], res_b_p2[TQ_MVP_W-1:TQ_MV_W], res_c_p2[TQ_MVP_W-1:TQ_MV_W]
-      ),
-      median3(res_a_p2[TQ_MV_W-1:0], res_b_p2[TQ_MV_W-1:0], res_c_p2[TQ_MV_W-1:0])
-    };
+    mvp_pick = PICK_MEDIAN;
     if (ref_count == 2'd1) begin
-      if (res_a_p2[TQ_MVP_W]) mvp_comb = res_a_p2[TQ_MVP_W-1:0];
-      if (res_b_p2[TQ_MVP_W]) mvp_comb = res_b_p2[TQ_MVP_W-1:0];
-      if (res_c_p2[TQ_MVP_W]) mvp_comb = res_c_p2[TQ_MVP_W-1:0];
+      if (res_a_p2[TQ_MVP_W]) mvp_pick = PICK_A;
+      if (res_b_p2[TQ_MVP_W]) mvp_pick = PICK_B;
+      if (res_c_p2[TQ_MVP_W]) mvp_pick = PICK_C;
     end
 
     // directional rules of 16x8 and 8x16
     case ({
       res_shape_p2, res_part_p2
     })
-      {TQ_SHAPE_16X8, 2'd0} : if (res_b_p2[TQ_MVP_W]) mvp_comb = res_b_p2[TQ_MVP_W-1:0];
-      {TQ_SHAPE_16X8, 2'd1} : if (res_a_p2[TQ_MVP_W]) mvp_comb = res_a_p2[TQ_MVP_W-1:0];
-      {TQ_SHAPE_8X16, 2'd0} : if (res_a_p2[TQ_MVP_W]) mvp_comb = res_a_p2[TQ_MVP_W-1:0];
-      {TQ_SHAPE_8X16, 2'd1} : if (res_c_p2[TQ_MVP_W]) mvp_comb = res_c_p2[TQ_MVP_W-1:0];
+      {TQ_SHAPE_16X8, 2'd0} : if (res_b_p2[TQ_MVP_W]) mvp_pick = PICK_B;
+      {TQ_SHAPE_16X8, 2'd1} : if (res_a_p2[TQ_MVP_W]) mvp_pick = PICK_A;
+      {TQ_SHAPE_8X16, 2'd0} : if (res_a_p2[TQ_MVP_W]) mvp_pick = PICK_A;
+      {TQ_SHAPE_8X16, 2'd1} : if (res_c_p2[TQ_MVP_W]) mvp_pick = PICK_C;
       default: ;
     endcase
+
+    // only A available, copied to B and C
+    if (res_only_a_p2) mvp_pick = PICK_A;
   end
+
+  // The rules only need the reference flags, so they settle while the
+  // medians compare, and each component is one AND-OR of A, B and C.
+  wire [2:0] rule_take = {mvp_pick == PICK_C, mvp_pick == PICK_B, mvp_pick == PICK_A};
+  wire [2:0] take_x = (mvp_pick == PICK_MEDIAN) ? median_pick(
+      res_a_p2[TQ_MV_W-1:0], res_b_p2[TQ_MV_W-1:0], res_c_p2[TQ_MV_W-1:0]
+  ) : rule_take;
+  wire [2:0] take_y = (mvp_pick == PICK_MEDIAN) ? median_pick(
+      res_a_p2[TQ_MVP_W-1:TQ_MV_W], res_b_p2[TQ_MVP_W-1:TQ_MV_W], res_c_p2[TQ_MVP_W-1:TQ_MV_W]
+  ) : rule_take;
+  wire [TQ_MVP_W-1:0] mvp_comb = {
+    ({TQ_MV_W{take_y[0]}} & res_a_p2[TQ_MVP_W-1:TQ_MV_W]) |
+        ({TQ_MV_W{take_y[1]}} & res_b_p2[TQ_MVP_W-1:TQ_MV_W]) |
+        ({TQ_MV_W{take_y[2]}} & res_c_p2[TQ_MVP_W-1:TQ_MV_W]),
+    ({TQ_MV_W{take_x[0]}} & res_a_p2[TQ_MV_W-1:0]) |
+        ({TQ_MV_W{take_x[1]}} & res_b_p2[TQ_MV_W-1:0]) |
+        ({TQ_MV_W{take_x[2]}} & res_c_p2[TQ_MV_W-1:0])
+  };
 
   // ---------------------------------------------------------------------------
   // MVD and its bits
@@ -330,6 +370,7 @@ module tq_inter_mvp (
   reg mvd_last_p2;
   reg [PART_W-1:0] mvd_part_p2;
   reg [MVD_PAIR_W-1:0] mvd_p2;
+  reg [MVD_PAIR_W-1:0] mvd_mag_p2;
 
   wire [TQ_MVP_W-1:0] part_mv = mvs[TQ_MVP_W*pred_part_p2+:TQ_MVP_W];
   wire signed [TQ_MVD_W-1:0] mvd_x = $signed(
@@ -364,6 +405,7 @@ module tq_inter_mvp (
     pred_mvp_p2  <= mvp_comb;
     mvd_part_p2  <= pred_part_p2;
     mvd_p2       <= {mvd_y, mvd_x};
+    mvd_mag_p2   <= {mvd_y ^ {TQ_MVD_W{mvd_y[TQ_MVD_W-1]}}, mvd_x ^ {TQ_MVD_W{mvd_x[TQ_MVD_W-1]}}};
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -376,9 +418,9 @@ module tq_inter_mvp (
     end else if (mvd_v_p2) begin
       mvp_mvd[MVD_PAIR_W*mvd_part_p2+:MVD_PAIR_W] <= mvd_p2;
       mvp_bits <= mvp_bits + {2'b00, mvd_cost(
-          mvd_p2[TQ_MVD_W-1:0]
+          mvd_p2[TQ_MVD_W-1], mvd_mag_p2[TQ_MVD_W-1:0]
       )} + {2'b00, mvd_cost(
-          mvd_p2[MVD_PAIR_W-1:TQ_MVD_W]
+          mvd_p2[MVD_PAIR_W-1], mvd_mag_p2[MVD_PAIR_W-1:TQ_MVD_W]
       )};
     end
   end
