@@ -93,7 +93,6 @@ module tq_inter (
 );
 
   `include "tq_defs.vh"
-  `include "tq_func.vh"
 
   // ---------------------------------------------------------------------------
   // Local sizes
@@ -116,6 +115,8 @@ module tq_inter (
   localparam integer NZ_CHROMA_W = CHROMA_BLKS * TQ_NZ_BITS;
   localparam integer CNT_W = 5;
   localparam integer CHROMA_SRC0 = 16;  // first chroma block of pre_src_x
+  localparam integer SSD_ADD_LEVELS = 5;
+  localparam integer RATE_ADD_LEVELS = 5;
 
   // tag fields
   localparam integer TAG_BLK_LSB = 0;  // [3:0]
@@ -611,7 +612,43 @@ module tq_inter (
   wire dcr_ctx = dc_rate_tag[1];
   wire dcr_comp = dc_rate_tag[0];
   wire ssd_ctx = ssd_tag[TAG_CTX_BIT];
-  wire [TQ_SSD_BITS-1:0] ssd_sum = ctx_ssd[ssd_ctx] + ssd;
+
+  // Each context has its own adders, so the result tags only pick the
+  // register to write and stay off the carry chains.
+  wire [TQ_SSD_BITS-1:0] ssd_sum[0:1];
+  wire [TQ_RATE_BITS:0] rest_sum[0:1];
+  wire [TQ_RATE_BITS:0] dcr_sum[0:1];
+  genvar ci;
+  generate
+    for (ci = 0; ci < 2; ci = ci + 1) begin : g_ctx_add
+      tq_add_prefix #(
+          .WIDTH (TQ_SSD_BITS),
+          .LEVELS(SSD_ADD_LEVELS)
+      ) u_ssd_add (
+          .a  (ctx_ssd[ci]),
+          .b  (ssd),
+          .sum(ssd_sum[ci])
+      );
+
+      tq_add_prefix #(
+          .WIDTH (TQ_RATE_BITS + 1),
+          .LEVELS(RATE_ADD_LEVELS)
+      ) u_rest_add (
+          .a  ({1'b0, ctx_rest[ci]}),
+          .b  ({1'b0, blk_rate_rest}),
+          .sum(rest_sum[ci])
+      );
+
+      tq_add_prefix #(
+          .WIDTH (TQ_RATE_BITS + 1),
+          .LEVELS(RATE_ADD_LEVELS)
+      ) u_dcr_add (
+          .a  ({1'b0, ctx_dcr[ci]}),
+          .b  ({1'b0, dc_rate_bits}),
+          .sum(dcr_sum[ci])
+      );
+    end
+  endgenerate
 
   // MV prediction runs beside the first blocks of a candidate
   reg mvp_ctx;
@@ -685,18 +722,25 @@ module tq_inter (
         ctx_mvd_ok[mvp_ctx] <= 1'b1;
       end
 
-      if (blk_rate_valid) begin
-        ctx_nrate[blk_ctx] <= ctx_nrate[blk_ctx] + 1'b1;
-        ctx_rest[blk_ctx]  <= rate_add(ctx_rest[blk_ctx], blk_rate_rest);
+      for (c = 0; c < 2; c = c + 1) begin
+        if (blk_rate_valid && (blk_ctx == c[0])) begin
+          ctx_nrate[c] <= ctx_nrate[c] + 1'b1;
+          ctx_rest[c]  <= rest_sum[c][TQ_RATE_BITS] ? {TQ_RATE_BITS{1'b1}} :
+              rest_sum[c][TQ_RATE_BITS-1:0];
+        end
       end
-      if (dc_rate_valid) begin
-        ctx_ndc[dcr_ctx] <= ctx_ndc[dcr_ctx] + 1'b1;
-        ctx_dcr[dcr_ctx] <= rate_add(ctx_dcr[dcr_ctx], dc_rate_bits);
-        ctx_dcnz[dcr_ctx][dcr_comp] <= (dc_rate_tc != {TQ_NZ_BITS{1'b0}});
+      for (c = 0; c < 2; c = c + 1) begin
+        if (dc_rate_valid && (dcr_ctx == c[0])) begin
+          ctx_ndc[c] <= ctx_ndc[c] + 1'b1;
+          ctx_dcr[c] <= dcr_sum[c][TQ_RATE_BITS] ? {TQ_RATE_BITS{1'b1}} : dcr_sum[c][TQ_RATE_BITS-1:0];
+          ctx_dcnz[c][dcr_comp] <= (dc_rate_tc != {TQ_NZ_BITS{1'b0}});
+        end
       end
-      if (ssd_valid) begin
-        ctx_nssd[ssd_ctx] <= ctx_nssd[ssd_ctx] + 1'b1;
-        ctx_ssd[ssd_ctx]  <= ssd_sum;
+      for (c = 0; c < 2; c = c + 1) begin
+        if (ssd_valid && (ssd_ctx == c[0])) begin
+          ctx_nssd[c] <= ctx_nssd[c] + 1'b1;
+          ctx_ssd[c]  <= ssd_sum[c];
+        end
       end
     end
   end
