@@ -579,8 +579,8 @@ luma and chroma buffers when it is inter.
 
 The MVDs come from tq_inter_mvp, which starts with each inter job and takes
 one partition a cycle through four stages: selection of neighbors A, B and C
-with the fallback of C to D and the copy of A, the medians with the
-one-reference and directional rules, the MVD, and the sum of the MVD bits.
+with the fallback of C to D, the medians with the one-reference, directional
+and A-only rules, the MVD, and the sum of the MVD bits.
 The MVDs and their bits are complete 5 + n cycles after the job starts, where
 n is the index of the last partition (0 to 3). The neighbor context is read
 only by the selection stage, in cycles 1 to n + 1 after the start. The
@@ -803,8 +803,8 @@ tq_cost_i4    ``lr_lambda``, ``lr_rate``   ``mb_lr_sum``,               carry ch
                                            ``mb_lr_carry``              ``mode_lr``
 tq_cost_ctrl  ``mb_lambda``,               ``lr_sum_q``, ``lr_carry_q`` carry chain (``lr_mb_i4``)
               ``mb_i4_type_bits``
-tq_inter_fin  ``fin_lambda``,              ``fin_lr_sum_p2``,           J (``fin_j_p2``)
-              ``fin_rate_p2``              ``fin_lr_carry_p2``
+tq_inter_fin  ``fin_lambda``,              ``fin_lr_sum_p2``,           J (``fin_j_p2``) and its
+              ``fin_rate_p2``              ``fin_lr_carry_p2``          compares with the bests
 ============= ============================ ============================ ============================
 
 J is formed as (16 SSD + sum + carry) >> 4, which equals SSD + (lambda x rate
