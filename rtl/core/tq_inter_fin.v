@@ -303,20 +303,20 @@ module tq_inter_fin (
   // step sum
   wire [9:0] step_sum = ({2'b00, step_bits_p2[0]} + {2'b00, step_bits_p2[1]}) +
       ({2'b00, step_bits_p2[2]} + {2'b00, step_bits_p2[3]});
-  reg [9:0] token_sum_p3;
   reg token_valid_p3;
 
   // mode and MVD bits, added once while the token pipeline fills
   wire [7:0] mode_bits = fin_inter ? ws_modebits2[8*fin_shape+:8] : ws_modebits1[8*fin_idx+:8];
   wire [TQ_RATE_BITS-1:0] mvd_rate = fin_inter ?
       {{(TQ_RATE_BITS - MVD_BITS_W) {1'b0}}, job_mvd_bits} : {TQ_RATE_BITS{1'b0}};
-  reg [TQ_RATE_BITS-1:0] mode_rate_p1;
 
   // Every addend is non-negative, so adding the terms one at a time with saturation
-  // gives the same rate as any other order.
-  wire [TQ_RATE_BITS-1:0] rate_addend = token_valid_p3 ?
-      {{(TQ_RATE_BITS - 10) {1'b0}}, token_sum_p3} : mode_rate_p1;
-  wire rate_step = token_valid_p3 || (fin_st == FIN_TOKEN && fin_step_first);
+  // gives the same rate as any other order. The addend is picked ahead of its flop,
+  // so the rate adder starts at flops: the mode and MVD bits in the first TOKEN
+  // cycle, the chroma DC bits in the second, then the step sums.
+  reg [TQ_RATE_BITS-1:0] rate_addend_p3;
+  reg dcr_step;
+  wire rate_step = token_valid_p3 || (fin_st == FIN_TOKEN && fin_step_first) || dcr_step;
 
   // Lambda-rate product in carry-save form, one row per rate bit. Its carry
   // chain is the J adder of the next state.
@@ -527,6 +527,7 @@ module tq_inter_fin (
       token_valid_p2 <= 1'b0;
       token_valid_p3 <= 1'b0;
       fin_step_first <= 1'b0;
+      dcr_step       <= 1'b0;
       fin_ctx        <= 1'b0;
       inter_lfree    <= {POOL_BUFS{1'b0}};
       inter_cfree    <= {POOL_BUFS{1'b0}};
@@ -534,13 +535,14 @@ module tq_inter_fin (
       c_best_v       <= 1'b0;
       inter_p_valid  <= 1'b0;
     end else begin
-      inter_lfree <= lfree_next;
-      inter_cfree <= cfree_next;
+      inter_lfree    <= lfree_next;
+      inter_cfree    <= cfree_next;
 
       token_valid_p1 <= (fin_st == FIN_TOKEN);
       token_valid_p2 <= token_valid_p1;
       token_valid_p3 <= token_valid_p2;
       fin_step_first <= (fin_st == FIN_INIT);
+      dcr_step       <= (fin_st == FIN_TOKEN) && fin_step_first;
 
       case (fin_st)
         FIN_IDLE: begin
@@ -590,15 +592,15 @@ module tq_inter_fin (
   end
 
   // rate, lambda-rate and J
-  wire [TQ_RATE_BITS:0] base_rate;
+  wire [TQ_RATE_BITS:0] step_rate;
 
   tq_add_prefix #(
       .WIDTH (TQ_RATE_BITS + 1),
       .LEVELS(RATE_LEVELS)
-  ) u_base_add (
-      .a  ({1'b0, job_rest}),
-      .b  ({1'b0, job_dcr}),
-      .sum(base_rate)
+  ) u_rate_add (
+      .a  ({1'b0, fin_rate_p2}),
+      .b  ({1'b0, rate_addend_p3}),
+      .sum(step_rate)
   );
 
   always @(posedge clk) begin
@@ -608,12 +610,17 @@ module tq_inter_fin (
     // context select.
     if (fin_st == FIN_INIT) begin
       fin_ssd     <= job_ssd;
-      fin_rate_p2 <= base_rate[TQ_RATE_BITS] ? {TQ_RATE_BITS{1'b1}} : base_rate[TQ_RATE_BITS-1:0];
+      fin_rate_p2 <= job_rest;
     end else if (rate_step) begin
-      fin_rate_p2 <= rate_add(fin_rate_p2, rate_addend);
+      fin_rate_p2 <= step_rate[TQ_RATE_BITS] ? {TQ_RATE_BITS{1'b1}} : step_rate[TQ_RATE_BITS-1:0];
     end
-    mode_rate_p1 <= mvd_rate + {{(TQ_RATE_BITS - 8) {1'b0}}, mode_bits};
-    token_sum_p3 <= step_sum;
+    if (token_valid_p2) begin
+      rate_addend_p3 <= {{(TQ_RATE_BITS - 10) {1'b0}}, step_sum};
+    end else if (fin_st == FIN_TOKEN && fin_step_first) begin
+      rate_addend_p3 <= job_dcr;
+    end else begin
+      rate_addend_p3 <= mvd_rate + {{(TQ_RATE_BITS - 8) {1'b0}}, mode_bits};
+    end
     fin_lr_sum_p2 <= lr_sum;
     fin_lr_carry_p2 <= lr_carry;
     fin_j_p2 <= {{(TQ_COST_BITS - J_W + TQ_LR_SHIFT) {1'b0}}, j_total[J_W-1:TQ_LR_SHIFT]};
