@@ -194,3 +194,70 @@ module tq_inter_chk (
 endmodule
 
 bind tq_inter tq_inter_chk u_tq_inter_chk (.*);
+
+// -----------------------------------------------------------------------------
+// Finalize step and early J compares
+// -----------------------------------------------------------------------------
+module tq_inter_fin_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 3:0] fin_st,
+    input logic [ 5:0] fin_step,
+    input logic        fin_release,
+    input logic [31:0] fin_j_p2,
+    input logic [ 1:0] job_shape,
+    input logic        inter_p_valid,
+    input logic [31:0] inter_p_cost,
+    input logic [ 2:0] inter_p_type,
+    input logic        p_below_p2,
+    input logic        c_best_v,
+    input logic [31:0] inter_c_cost,
+    input logic        c_below_p2
+);
+
+  localparam logic [3:0] FIN_TOKEN = 4'd2;
+
+  logic step_ok;
+  assign step_ok = $onehot0(fin_step) && ((fin_st != FIN_TOKEN) || $onehot(fin_step));
+
+  a_step_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) step_ok)
+  else $error("finalize step %b is not one-hot", fin_step);
+
+  // the compares made in the SUM stage give the pick of a direct compare of J
+  a_pick_inter :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fin_release && inter_p_valid |-> p_below_p2 == ((fin_j_p2 < inter_p_cost) ||
+      ((fin_j_p2 == inter_p_cost) && ({1'b0, job_shape} < inter_p_type))))
+  else $error("early candidate compare differs from J %0d against %0d", fin_j_p2, inter_p_cost);
+
+  a_pick_chroma :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fin_release && c_best_v |-> c_below_p2 == (fin_j_p2 < inter_c_cost))
+  else $error("early chroma compare differs from J %0d against %0d", fin_j_p2, inter_c_cost);
+
+endmodule
+
+bind tq_inter_fin tq_inter_fin_chk u_tq_inter_fin_chk (.*);
+
+// -----------------------------------------------------------------------------
+// MV predictor picks
+// -----------------------------------------------------------------------------
+module tq_inter_mvp_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       res_v_p2,
+    input logic [2:0] take_x,
+    input logic [2:0] take_y
+);
+
+  logic picks_ok;
+  assign picks_ok = $onehot(take_x) && $onehot(take_y);
+
+  a_pick_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) res_v_p2 |-> picks_ok)
+  else $error("predictor picks %b and %b are not one-hot", take_x, take_y);
+
+endmodule
+
+bind tq_inter_mvp tq_inter_mvp_chk u_tq_inter_mvp_chk (.*);
