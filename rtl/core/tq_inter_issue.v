@@ -164,16 +164,23 @@ module tq_inter_issue (
   wire [1:0] cur_block = group_block[issue_buf];
   wire cur_chroma = cur_group[2];
   wire [1:0] cur_last_block = cur_chroma ? 2'd1 : 2'd3;
+  reg [TQ_BLK_W-1:0] buf_pred[0:1];
   integer y;
+  integer k;
 
+  // Each buffer picks its own block first, so issue_buf selects only the
+  // two finished blocks and not every row of both buffers.
   always @(*) begin
-    for (y = 0; y < 4; y = y + 1) begin
-      if (cur_chroma) begin
-        sel_pred[32*y+:32] = group_row[issue_buf][y>>1][64*(y&1)+32*cur_block[0]+:32];
-      end else begin
-        sel_pred[32*y+:32] = group_row[issue_buf][y][32*cur_block+:32];
+    for (k = 0; k < 2; k = k + 1) begin
+      for (y = 0; y < 4; y = y + 1) begin
+        if (group_id[k][2]) begin
+          buf_pred[k][32*y+:32] = group_row[k][y>>1][64*(y&1)+32*group_block[k][0]+:32];
+        end else begin
+          buf_pred[k][32*y+:32] = group_row[k][y][32*group_block[k]+:32];
+        end
       end
     end
+    sel_pred = buf_pred[issue_buf];
   end
 
   // chroma block number of a chroma group: {comp, by, bx}
