@@ -84,7 +84,7 @@ module tq_inter_fin (
   localparam [STEPS-1:0] STEP_ROW0_HOT = 6'b000001;
   localparam [STEPS-1:0] STEP_CB_HOT = 6'b010000;
 
-  // J against a held best, T - 16 (best + tie) in two's complement
+  // signed width of J compared with a held best
   localparam integer CMP_W = TQ_COST_BITS + TQ_LR_SHIFT + 2;
 
   // states
@@ -373,10 +373,11 @@ module tq_inter_fin (
       .sum(j_total)
   );
 
-  // Compares of J with the held bests, from the same carry-save terms. J is
-  // below best + tie exactly when T - 16 (best + tie) is negative, and
-  // -16 (best + tie) is 16 (~best) + 16 (1 - tie). An inter tie goes to the
-  // lower shape, chroma keeps the first mode of equal cost.
+  // Compares of J with the held bests, from the same carry-save terms. With
+  // T = 16 SSD + sum + carry, J is below best + tie exactly when
+  // T - 16 (best + tie) is negative, and -16 (best + tie) is
+  // 16 (~best) + 16 (1 - tie). An inter tie goes to the lower shape, chroma
+  // keeps the first mode of equal cost.
   wire p_tie = ({1'b0, fin_shape} < inter_p_type);
   wire [CMP_W-1:0] t_ssd_row = {
     {(CMP_W - TQ_SSD_BITS - TQ_LR_SHIFT) {1'b0}}, fin_ssd, {TQ_LR_SHIFT{1'b0}}
