@@ -191,7 +191,9 @@ module tq_inter_issue (
       (cur_group == (GRPS[GRP_W-1:0] - 1'b1)) && (cur_block == cur_last_block) :
       (issue_count == 3'd7);
 
-  assign inter_ipc_valid = sel_p1 && !issue_inter;
+  // A chroma job reads no group buffer, so its request is formed without
+  // p1_ready to keep issue_buf off the predictor's load enable.
+  assign inter_ipc_valid = !sel_p2 && issue_active && !issue_inter;
   assign inter_ipc_mode  = issue_idx;
   assign inter_ipc_blk   = issue_count;
 
