@@ -113,6 +113,8 @@ module tq_cost_i16 (
   reg [4:0] fin_ssd_count[0:1];
   reg [AC_SUM_W-1:0] fin_ac_bits[0:1];
   reg [4:0] fin_ac_count[0:1];
+  reg [1:0] fin_ssd_full;
+  reg [1:0] fin_ac_full;
 
   wire             i16_pass_ok = pass_is_p2 ?
       (dc_ready[pass_slot] && (i16_rate_count[pass_slot] == 5'd16)) :
@@ -228,22 +230,22 @@ module tq_cost_i16 (
     ac_bits_p3 <= rate_add(ac_rest_p2, {8'd0, ac_token_p2});
   end
 
-  wire [1:0] final_ready;
-  assign final_ready[0] = fin_pending[0] && i16_dc_done[0] && (fin_ssd_count[0] == 5'd16) &&
-      (fin_ac_count[0] == 5'd16);
-  assign final_ready[1] = fin_pending[1] && i16_dc_done[1] && (fin_ssd_count[1] == 5'd16) &&
-      (fin_ac_count[1] == 5'd16);
-  wire    final_fire = |final_ready;
-  wire    final_slot = !final_ready[0];
+  // The count compares are registered beside the counts, to keep them off the
+  // slot select of the rate sum
+  wire [1:0] final_ready = fin_pending & i16_dc_done & fin_ssd_full & fin_ac_full;
+  wire final_fire = |final_ready;
+  wire final_slot = !final_ready[0];
 
   // Slot bookkeeping
   integer b;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dc_ready    <= 2'b00;
-      i16_dc_done <= 2'b00;
-      fin_pending <= 2'b00;
+      dc_ready     <= 2'b00;
+      i16_dc_done  <= 2'b00;
+      fin_pending  <= 2'b00;
+      fin_ssd_full <= 2'b00;
+      fin_ac_full  <= 2'b00;
       for (b = 0; b < 2; b = b + 1) begin
         i16_rate_count[b] <= 5'd0;
         fin_ssd_count[b]  <= 5'd0;
@@ -270,12 +272,16 @@ module tq_cost_i16 (
         fin_pending[pass_slot]   <= 1'b1;
         fin_ssd_count[pass_slot] <= 5'd0;
         fin_ac_count[pass_slot]  <= 5'd0;
+        fin_ssd_full[pass_slot]  <= 1'b0;
+        fin_ac_full[pass_slot]   <= 1'b0;
       end
       if (ssd_valid && ssd_tag[TQ_ITAG_I16]) begin
         fin_ssd_count[ssd_tag[TQ_ITAG_SLOT]] <= fin_ssd_count[ssd_tag[TQ_ITAG_SLOT]] + 5'd1;
+        fin_ssd_full[ssd_tag[TQ_ITAG_SLOT]]  <= (fin_ssd_count[ssd_tag[TQ_ITAG_SLOT]] == 5'd15);
       end
       if (ac_valid_p3) begin
         fin_ac_count[ac_slot_p3] <= fin_ac_count[ac_slot_p3] + 5'd1;
+        fin_ac_full[ac_slot_p3]  <= (fin_ac_count[ac_slot_p3] == 5'd15);
       end
       if (final_fire) begin
         fin_pending[final_slot] <= 1'b0;
@@ -283,6 +289,19 @@ module tq_cost_i16 (
       end
     end
   end
+
+  // SSD total of the finishing slot
+  localparam integer SSD_LEVELS = 5;
+  wire [SSD_W-1:0] fin_ssd_next;
+
+  tq_add_prefix #(
+      .WIDTH (SSD_W),
+      .LEVELS(SSD_LEVELS)
+  ) u_ssd_add (
+      .a  (fin_ssd[ssd_tag[TQ_ITAG_SLOT]]),
+      .b  (ssd_sum),
+      .sum(fin_ssd_next)
+  );
 
   always @(posedge clk) begin
     if (i16_take) begin
@@ -306,7 +325,7 @@ module tq_cost_i16 (
       fin_ac_bits[pass_slot] <= {AC_SUM_W{1'b0}};
     end
     if (ssd_valid && ssd_tag[TQ_ITAG_I16]) begin
-      fin_ssd[ssd_tag[TQ_ITAG_SLOT]] <= fin_ssd[ssd_tag[TQ_ITAG_SLOT]] + ssd_sum;
+      fin_ssd[ssd_tag[TQ_ITAG_SLOT]] <= fin_ssd_next;
     end
     if (ac_valid_p3) begin
       fin_ac_bits[ac_slot_p3] <= fin_ac_bits[ac_slot_p3] + {4'd0, ac_bits_p3};
@@ -333,6 +352,38 @@ module tq_cost_i16 (
   reg [NZ_W-1:0] best16_tc[0:BLOCKS-1];
 
   wire final_better_p4 = !best16_have || (final_cost_p4 < best16_cost);
+
+  // Rate of the finishing mode: DC bits, AC bits and mode bits
+  localparam integer RATE_SUM_W = AC_SUM_W + 1;
+  localparam integer RATE_SUM_LEVELS = 5;
+
+  wire [3*RATE_SUM_W-1:0] rate_rows = {
+    {{(RATE_SUM_W - RATE_W) {1'b0}}, mb_i16_bits},
+    {1'b0, fin_ac_bits[final_slot]},
+    {{(RATE_SUM_W - RATE_W) {1'b0}}, i16_dc_bits[final_slot]}
+  };
+  wire [RATE_SUM_W-1:0] rate_part_sum;
+  wire [RATE_SUM_W-1:0] rate_part_carry;
+  wire [RATE_SUM_W-1:0] rate_sum;
+
+  tq_csa_tree #(
+      .ROWS  (3),
+      .WIDTH (RATE_SUM_W),
+      .LEVELS(1)
+  ) u_rate_csa (
+      .rows (rate_rows),
+      .sum  (rate_part_sum),
+      .carry(rate_part_carry)
+  );
+
+  tq_add_prefix #(
+      .WIDTH (RATE_SUM_W),
+      .LEVELS(RATE_SUM_LEVELS)
+  ) u_rate_add (
+      .a  (rate_part_sum),
+      .b  (rate_part_carry),
+      .sum(rate_sum)
+  );
 
   // Lambda-rate product in carry-save form, one row per rate bit. Its carry
   // chain is the J adder of the next stage.
@@ -421,8 +472,7 @@ module tq_cost_i16 (
 
   always @(posedge clk) begin
     final_slot_p1 <= final_slot;
-    rate_sum_p1 <= {5'd0, i16_dc_bits[final_slot]} + {1'b0, fin_ac_bits[final_slot]} +
-        {5'd0, mb_i16_bits};
+    rate_sum_p1 <= rate_sum;
     final_slot_p2 <= final_slot_p1;
     rate_p2 <= (rate_sum_p1 > {5'd0, RATE_MAX}) ? RATE_MAX : rate_sum_p1[RATE_W-1:0];
     if (final_valid_p1) lambda_p2 <= ws_lambda;
