@@ -378,10 +378,26 @@ module tq_cost_i4 (
     end
   end
 
+  // Saturating cost adds are written out as prefix adders one bit wider, whose
+  // top bit is the overflow
+  localparam integer SAT_W = COST_W + 1;
+  localparam integer SAT_LEVELS = 6;
+
+  wire [SAT_W-1:0] j_total;
+
+  tq_add_prefix #(
+      .WIDTH (SAT_W),
+      .LEVELS(SAT_LEVELS)
+  ) u_j_add (
+      .a  ({{(SAT_W - SSD_W) {1'b0}}, ssd_sum}),
+      .b  ({1'b0, ssd_mode_lr}),
+      .sum(j_total)
+  );
+
   always @(posedge clk) begin
     j_last <= ssd_tag[TQ_ITAG_LAST];
     j_mode <= ssd_mode;
-    j_cost <= cost_add({{(COST_W - SSD_W) {1'b0}}, ssd_sum}, ssd_mode_lr);
+    j_cost <= j_total[COST_W] ? COST_MAX : j_total[COST_W-1:0];
   end
 
   // Modes arrive in ascending order, so only a strictly lower cost replaces the best and
@@ -422,6 +438,27 @@ module tq_cost_i4 (
   wire commit_is_mpm = (best4_mode == blk_mpm);
   wire [3:0] commit_rem = (best4_mode > blk_mpm) ? best4_mode - 4'd1 : best4_mode;
 
+  wire [SAT_W-1:0] sum_total;
+  wire [SAT_W-1:0] cost_total;
+
+  tq_add_prefix #(
+      .WIDTH (SAT_W),
+      .LEVELS(SAT_LEVELS)
+  ) u_sum_add (
+      .a  ({1'b0, i4_sum}),
+      .b  ({1'b0, best4_cost}),
+      .sum(sum_total)
+  );
+
+  tq_add_prefix #(
+      .WIDTH (SAT_W),
+      .LEVELS(SAT_LEVELS)
+  ) u_cost_add (
+      .a  ({1'b0, i4_sum}),
+      .b  ({1'b0, lr_mb_i4}),
+      .sum(cost_total)
+  );
+
   always @(posedge clk) begin
     if (mb_setup) begin
       i4_sum <= {COST_W{1'b0}};
@@ -430,10 +467,10 @@ module tq_cost_i4 (
       i4_mode[i4_raster]     <= best4_mode;
       i4_mpm_flag[i4_raster] <= commit_is_mpm;
       i4_rem[i4_raster]      <= commit_is_mpm ? 3'd0 : commit_rem[2:0];
-      i4_sum                 <= cost_add(i4_sum, best4_cost);
+      i4_sum                 <= sum_total[COST_W] ? COST_MAX : sum_total[COST_W-1:0];
     end
     if (i4_finished) begin
-      i4_cost <= cost_add(i4_sum, lr_mb_i4);
+      i4_cost <= cost_total[COST_W] ? COST_MAX : cost_total[COST_W-1:0];
     end
   end
 
@@ -447,7 +484,23 @@ module tq_cost_i4 (
   reg  [COST_W-1:0] early_limit;
   reg               early_always;
   reg               early_never;
-  wire [  COST_W:0] early_diff = {1'b0, best16_cost} - {1'b0, lr_mb_i4};
+  wire [ SAT_W-1:0] early_diff;
+
+  // The difference is the sum with the complement, its carry-in taken by an
+  // extra low bit that is one in both operands
+  localparam integer DIFF_W = SAT_W + 1;
+  wire [DIFF_W-1:0] early_total;
+
+  tq_add_prefix #(
+      .WIDTH (DIFF_W),
+      .LEVELS(SAT_LEVELS)
+  ) u_early_sub (
+      .a  ({1'b0, best16_cost, 1'b1}),
+      .b  ({1'b1, ~lr_mb_i4, 1'b1}),
+      .sum(early_total)
+  );
+
+  assign early_diff = early_total[DIFF_W-1:1];
 
   always @(posedge clk) begin
     early_limit  <= early_diff[COST_W-1:0];
@@ -483,7 +536,9 @@ module tq_cost_i4 (
 
   // Only the I4 mode-bit fields are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = ^{mb_lr_full[TQ_LR_SHIFT-1:0], commit_rem[3], sel_blk[3], ws_modebits0[31:16]};
+  wire unused_ok = ^{
+    mb_lr_full[TQ_LR_SHIFT-1:0], commit_rem[3], sel_blk[3], ws_modebits0[31:16], early_total[0]
+  };
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
