@@ -723,7 +723,9 @@ prepares block ``k + 1`` in two stages: the first reads the reference
 samples, the neighbor modes and the SPP ranking, and the second sums the
 top-row and corner terms. In the cycle of block ``k``'s commit it adds the
 left-column terms, which it takes from the winner's reconstruction when
-block ``k`` is the left neighbor, that is when ``k + 1`` is odd. In the next cycle
+block ``k`` is the left neighbor, that is when ``k + 1`` is odd. The column
+sum of that case is formed from each mode that becomes the best of block
+``k``, so the commit cycle adds only the winner's corner difference. In the next cycle
 it compares the sums with the thresholds and selects the rule. The list is
 valid two cycles after the commit, and its first mode is requested one cycle
 later. The threshold products are formed once per MB by shifts and adds.

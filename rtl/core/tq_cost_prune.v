@@ -34,6 +34,8 @@ module tq_cost_prune (
     input  wire [  3:0] commit_raster,
     input  wire [  3:0] commit_mode,
     input  wire [127:0] commit_rec,
+    input  wire         winner_take,
+    input  wire [ 31:0] winner_right,
     input  wire [ 63:0] chain_modes,
     output reg          list_valid,
     output reg  [  8:0] list_mask
@@ -278,18 +280,54 @@ module tq_cost_prune (
   // ===========================================================================
   // Stage F1: winner terms, in the cycle of the decision
   // ===========================================================================
+  // The winner's column sum is formed as each better mode is found, a cycle or
+  // more before the commit, to keep it off the commit path
+  reg [SIDE_W-1:0] winner_sv;
+
+  always @(posedge clk) begin
+    if (winner_take) winner_sv <= side_sum(winner_right);
+  end
+
   wire use_winner = commit && p1_bypass;
   wire [PIX_W-1:0] left_sample = use_winner ? commit_right[0+:PIX_W] : p1_left_col[0+:PIX_W];
-  wire [SIDE_W-1:0] sv_now = use_winner ? side_sum(commit_right) : p2_sv;
+  wire [SIDE_W-1:0] sv_now = use_winner ? winner_sv : p2_sv;
   wire [DIFF_W-1:0] corner_left_now = use_winner ? abs_diff(
       p1_corner_px, left_sample
   ) : p2_corner_left;
   wire have_all = p1_left && p1_top && p1_corner;
 
-  wire [SUM_W-1:0] s_top = p1_top ? {1'b0, p2_sh} : {SUM_W{1'b0}};
-  wire [SUM_W-1:0] s_left = p1_left ? {1'b0, sv_now} : {SUM_W{1'b0}};
-  wire [SUM_W-1:0] s_corner = have_all ?
-      ({3'd0, p2_corner_top} + {3'd0, corner_left_now}) : {SUM_W{1'b0}};
+  // S as one carry-save sum of its four terms
+  localparam integer S_LEVELS = 2;
+  localparam integer S_ADD_LEVELS = 4;
+
+  wire [4*SUM_W-1:0] s_rows = {
+    p1_top ? {1'b0, p2_sh} : {SUM_W{1'b0}},
+    p1_left ? {1'b0, sv_now} : {SUM_W{1'b0}},
+    have_all ? {3'd0, p2_corner_top} : {SUM_W{1'b0}},
+    have_all ? {3'd0, corner_left_now} : {SUM_W{1'b0}}
+  };
+  wire [SUM_W-1:0] s_part_sum;
+  wire [SUM_W-1:0] s_part_carry;
+  wire [SUM_W-1:0] s_total;
+
+  tq_csa_tree #(
+      .ROWS  (4),
+      .WIDTH (SUM_W),
+      .LEVELS(S_LEVELS)
+  ) u_s_csa (
+      .rows (s_rows),
+      .sum  (s_part_sum),
+      .carry(s_part_carry)
+  );
+
+  tq_add_prefix #(
+      .WIDTH (SUM_W),
+      .LEVELS(S_ADD_LEVELS)
+  ) u_s_add (
+      .a  (s_part_sum),
+      .b  (s_part_carry),
+      .sum(s_total)
+  );
 
   // Most probable mode, with DC standing in for an unavailable one
   // (p1_ma and p1_mb already read DC for a neighbor MB that is not I_NxN)
@@ -322,7 +360,7 @@ module tq_cost_prune (
   end
 
   always @(posedge clk) begin
-    f1_s <= s_top + s_left + s_corner;
+    f1_s <= s_total;
     f1_sv <= sv_now;
     f1_mad_any <= p1_left || p1_top;
     f1_mad_limit <= have_all ? mad_limit8 : (p1_left && p1_top) ? mad_limit6 : mad_limit3;
