@@ -90,6 +90,11 @@ module tq_cost_mb (
   localparam integer BLOCKS = 16;
   localparam integer NZ_W = TQ_NZ_BITS;
   localparam integer COST_W = TQ_COST_BITS;
+  localparam [COST_W-1:0] COST_MAX = {COST_W{1'b1}};
+
+  // saturating adds as prefix adders one bit wider
+  localparam integer SAT_W = COST_W + 1;
+  localparam integer SAT_LEVELS = 6;
 
   // ===========================================================================
   // MB decision
@@ -104,10 +109,32 @@ module tq_cost_mb (
   // Inter types sit below both intra types, so an inter tie wins
   wire              inter_wins = inter_p_valid && (inter_p_cost <= intra_cost);
 
+  // Luma plus chroma
+  wire [ SAT_W-1:0] i4_total;
+  wire [ SAT_W-1:0] i16_total;
+
+  tq_add_prefix #(
+      .WIDTH (SAT_W),
+      .LEVELS(SAT_LEVELS)
+  ) u_i4_add (
+      .a  ({1'b0, i4_cost}),
+      .b  ({1'b0, inter_c_cost}),
+      .sum(i4_total)
+  );
+
+  tq_add_prefix #(
+      .WIDTH (SAT_W),
+      .LEVELS(SAT_LEVELS)
+  ) u_i16_add (
+      .a  ({1'b0, best16_cost}),
+      .b  ({1'b0, inter_c_cost}),
+      .sum(i16_total)
+  );
+
   always @(posedge clk) begin
     if (st_add) begin
-      mb_cost_i4  <= cost_add(i4_cost, inter_c_cost);
-      mb_cost_i16 <= cost_add(best16_cost, inter_c_cost);
+      mb_cost_i4  <= i4_total[COST_W] ? COST_MAX : i4_total[COST_W-1:0];
+      mb_cost_i16 <= i16_total[COST_W] ? COST_MAX : i16_total[COST_W-1:0];
     end
     // I_NxN sits below I_16x16 in the tie order. A chain cut by early
     // termination leaves I_16x16 as the intra choice.
