@@ -100,6 +100,20 @@ module tq_cost_rate (
     end
   endfunction
 
+  // Magnitude of a level. A bit of the negation flips exactly when a lower bit
+  // is set, which keeps the carry chain of -level off the input path.
+  function automatic [MAG_BITS-1:0] magnitude;
+    input [MAG_BITS-1:0] word;
+    reg [MAG_BITS-1:0] below;
+    integer b;
+    begin
+      for (b = 0; b < MAG_BITS; b = b + 1) begin
+        below = word & ~({MAG_BITS{1'b1}} << b);
+        magnitude[b] = word[b] ^ (word[MAG_BITS-1] & (|below));
+      end
+    end
+  endfunction
+
   // -------------------------------------------------------------------------
   // Stage 1: scan order and magnitudes
   // -------------------------------------------------------------------------
@@ -126,7 +140,7 @@ module tq_cost_rate (
         keep  = !((s == 0) && ((in_cat == TQ_CAT_LUMA_AC) || (in_cat == TQ_CAT_CHROMA_AC)));
       end
       if (keep) begin
-        mag_next[MAG_BITS*s+:MAG_BITS] = level[MAG_BITS-1] ? (~level + 1'b1) : level;
+        mag_next[MAG_BITS*s+:MAG_BITS] = magnitude(level);
       end
     end
   end
