@@ -358,10 +358,21 @@ module tq_cost_satd (
   // ---------------------------------------------------------------------------
   // Stages 8 and 9: DC magnitudes and their adder tree
   // ---------------------------------------------------------------------------
+  // |U| from the low bits. A bit of the negation flips exactly when a lower bit
+  // is set, which avoids the carry chain of -U on the way to the pair sums.
+  function automatic [U_MAG_W-1:0] u_magnitude;
+    input [U_COL2_W-1:0] value;
+    reg [U_MAG_W-1:0] below;
+    integer b;
+    begin
+      for (b = 0; b < U_MAG_W; b = b + 1) begin
+        below = value[U_MAG_W-1:0] & ~({U_MAG_W{1'b1}} << b);
+        u_magnitude[b] = value[b] ^ (value[U_COL2_W-1] & (|below));
+      end
+    end
+  endfunction
+
   reg [U_MAG_W-1:0] u_mag[0:PIXELS-1];
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [U_COL2_W-1:0] u_coef_neg;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg [U8_W-1:0] u8[0:7];
   reg [U8_W-1:0] u8_p8[0:7];
   reg [U4_W-1:0] u4[0:3];
@@ -377,8 +388,7 @@ module tq_cost_satd (
   always @(*) begin
     // |U| <= 16320 fits 14 bits
     for (i = 0; i < PIXELS; i = i + 1) begin
-      u_coef_neg = -u_coef_p7[i];
-      u_mag[i]   = u_coef_p7[i][U_COL2_W-1] ? u_coef_neg[U_MAG_W-1:0] : u_coef_p7[i][U_MAG_W-1:0];
+      u_mag[i] = u_magnitude(u_coef_p7[i]);
     end
     for (i = 0; i < 8; i = i + 1) begin
       u8[i] = {1'b0, u_mag[2*i]} + {1'b0, u_mag[2*i+1]};
