@@ -290,18 +290,23 @@ module tq_cost_i16 (
     end
   end
 
-  // SSD total of the finishing slot
+  // SSD totals, one adder per slot so that the slot bit only enables
   localparam integer SSD_LEVELS = 5;
-  wire [SSD_W-1:0] fin_ssd_next;
+  wire [SSD_W-1:0] fin_ssd_next[0:1];
+  genvar k;
 
-  tq_add_prefix #(
-      .WIDTH (SSD_W),
-      .LEVELS(SSD_LEVELS)
-  ) u_ssd_add (
-      .a  (fin_ssd[ssd_tag[TQ_ITAG_SLOT]]),
-      .b  (ssd_sum),
-      .sum(fin_ssd_next)
-  );
+  generate
+    for (k = 0; k < 2; k = k + 1) begin : g_ssd_add
+      tq_add_prefix #(
+          .WIDTH (SSD_W),
+          .LEVELS(SSD_LEVELS)
+      ) u_ssd_add (
+          .a  (fin_ssd[k]),
+          .b  (ssd_sum),
+          .sum(fin_ssd_next[k])
+      );
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (i16_take) begin
@@ -325,7 +330,7 @@ module tq_cost_i16 (
       fin_ac_bits[pass_slot] <= {AC_SUM_W{1'b0}};
     end
     if (ssd_valid && ssd_tag[TQ_ITAG_I16]) begin
-      fin_ssd[ssd_tag[TQ_ITAG_SLOT]] <= fin_ssd_next;
+      fin_ssd[ssd_tag[TQ_ITAG_SLOT]] <= fin_ssd_next[ssd_tag[TQ_ITAG_SLOT]];
     end
     if (ac_valid_p3) begin
       fin_ac_bits[ac_slot_p3] <= fin_ac_bits[ac_slot_p3] + {4'd0, ac_bits_p3};
@@ -353,37 +358,42 @@ module tq_cost_i16 (
 
   wire final_better_p4 = !best16_have || (final_cost_p4 < best16_cost);
 
-  // Rate of the finishing mode: DC bits, AC bits and mode bits
+  // Rate of each slot's finishing mode: DC bits, AC bits and mode bits. The
+  // slot is chosen after the adders, to keep its fan-out off the sum.
   localparam integer RATE_SUM_W = AC_SUM_W + 1;
   localparam integer RATE_SUM_LEVELS = 5;
+  wire [RATE_SUM_W-1:0] rate_sum[0:1];
 
-  wire [3*RATE_SUM_W-1:0] rate_rows = {
-    {{(RATE_SUM_W - RATE_W) {1'b0}}, mb_i16_bits},
-    {1'b0, fin_ac_bits[final_slot]},
-    {{(RATE_SUM_W - RATE_W) {1'b0}}, i16_dc_bits[final_slot]}
-  };
-  wire [RATE_SUM_W-1:0] rate_part_sum;
-  wire [RATE_SUM_W-1:0] rate_part_carry;
-  wire [RATE_SUM_W-1:0] rate_sum;
+  generate
+    for (k = 0; k < 2; k = k + 1) begin : g_rate_add
+      wire [3*RATE_SUM_W-1:0] rows = {
+        {{(RATE_SUM_W - RATE_W) {1'b0}}, mb_i16_bits},
+        {1'b0, fin_ac_bits[k]},
+        {{(RATE_SUM_W - RATE_W) {1'b0}}, i16_dc_bits[k]}
+      };
+      wire [RATE_SUM_W-1:0] part_sum;
+      wire [RATE_SUM_W-1:0] part_carry;
 
-  tq_csa_tree #(
-      .ROWS  (3),
-      .WIDTH (RATE_SUM_W),
-      .LEVELS(1)
-  ) u_rate_csa (
-      .rows (rate_rows),
-      .sum  (rate_part_sum),
-      .carry(rate_part_carry)
-  );
+      tq_csa_tree #(
+          .ROWS  (3),
+          .WIDTH (RATE_SUM_W),
+          .LEVELS(1)
+      ) u_rate_csa (
+          .rows (rows),
+          .sum  (part_sum),
+          .carry(part_carry)
+      );
 
-  tq_add_prefix #(
-      .WIDTH (RATE_SUM_W),
-      .LEVELS(RATE_SUM_LEVELS)
-  ) u_rate_add (
-      .a  (rate_part_sum),
-      .b  (rate_part_carry),
-      .sum(rate_sum)
-  );
+      tq_add_prefix #(
+          .WIDTH (RATE_SUM_W),
+          .LEVELS(RATE_SUM_LEVELS)
+      ) u_rate_add (
+          .a  (part_sum),
+          .b  (part_carry),
+          .sum(rate_sum[k])
+      );
+    end
+  endgenerate
 
   // Lambda-rate product in carry-save form, one row per rate bit. Its carry
   // chain is the J adder of the next stage.
@@ -472,7 +482,7 @@ module tq_cost_i16 (
 
   always @(posedge clk) begin
     final_slot_p1 <= final_slot;
-    rate_sum_p1 <= rate_sum;
+    rate_sum_p1 <= rate_sum[final_slot];
     final_slot_p2 <= final_slot_p1;
     rate_p2 <= (rate_sum_p1 > {5'd0, RATE_MAX}) ? RATE_MAX : rate_sum_p1[RATE_W-1:0];
     if (final_valid_p1) lambda_p2 <= ws_lambda;
