@@ -84,6 +84,7 @@ module tq_cost_chk (
 
   localparam logic [3:0] ST_IDLE = 4'd0;
   localparam logic [3:0] ST_LUMA = 4'd3;
+  localparam logic [3:0] ST_ADD = 4'd5;
   localparam logic [3:0] ST_INTRA = 4'd6;
   localparam logic [3:0] ST_PICK = 4'd8;
   localparam logic [3:0] ST_HAND = 4'd10;
@@ -438,6 +439,12 @@ module tq_cost_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       (cost_ipl_valid && cost_ipl_i16 && mb_pruned && !issue_satd_p1) |->
       cost_ipl_mode == {2'd0, satd_best});
+
+  // tq_cost_i4 takes two cycles from the finished chain to its cost
+  a_i4_cost_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mb_state == ST_ADD |-> $past(i4_finished, 2))
+  else $error("MB costs added before the I4 cost was formed");
 
   // The next block's list is formed at most 2 cycles after a decision
   a_list_in_time :

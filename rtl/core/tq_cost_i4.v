@@ -453,6 +453,7 @@ module tq_cost_i4 (
 
   wire [SAT_W-1:0] sum_total;
   wire [SAT_W-1:0] cost_total;
+  reg [SAT_W-1:0] i4_cost_sum;
 
   tq_add_prefix #(
       .WIDTH (SAT_W),
@@ -482,8 +483,11 @@ module tq_cost_i4 (
       i4_rem[i4_raster]      <= commit_is_mpm ? 3'd0 : commit_rem[2:0];
       i4_sum                 <= sum_total[COST_W] ? COST_MAX : sum_total[COST_W-1:0];
     end
+    // The MB decision reads the cost two cycles or more after the chain
+    // finishes, so the sum and its saturation take a cycle each
     if (i4_finished) begin
-      i4_cost <= cost_total[COST_W] ? COST_MAX : cost_total[COST_W-1:0];
+      i4_cost_sum <= cost_total;
+      i4_cost     <= i4_cost_sum[COST_W] ? COST_MAX : i4_cost_sum[COST_W-1:0];
     end
   end
 
