@@ -719,13 +719,14 @@ winner's RD then uses the I16 sequencer of the full policy with a list of one
 mode.
 
 ``tq_cost_prune`` forms the I4 lists. While block ``k`` is in flight it
-prepares block ``k + 1`` in two stages: the first reads the reference
-samples, the neighbor modes and the SPP ranking, and the second sums the
-top-row and corner terms. In the cycle of block ``k``'s commit it adds the
-left-column terms, which it takes from the winner's reconstruction when
-block ``k`` is the left neighbor, that is when ``k + 1`` is odd. The column
-sum of that case is formed from each mode that becomes the best of block
-``k``, so the commit cycle adds only the winner's corner difference. In the next cycle
+prepares block ``k + 1`` in three stages: the first reads the reference
+samples, the neighbor modes and the SPP ranking, the second forms the row,
+column and corner differences, and the third adds them into the top-row
+terms and the left-column terms. When block ``k`` is the left neighbor,
+that is when ``k + 1`` is odd, the left-column terms come from the winner's
+reconstruction instead. They are formed from each mode that becomes the
+best of block ``k``, and the two sets of terms are added in the cycle of
+block ``k``'s commit. In the next cycle
 it compares the sums with the thresholds and selects the rule. The list is
 valid two cycles after the commit, and its first mode is requested one cycle
 later. The threshold products are formed once per MB by shifts and adds.

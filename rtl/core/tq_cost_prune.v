@@ -278,42 +278,59 @@ module tq_cost_prune (
   end
 
   // ===========================================================================
-  // Stage F1: winner terms, in the cycle of the decision
+  // Stage P3: the terms of S with and without the left column
   // ===========================================================================
-  // The winner's column sum is formed as each better mode is found, a cycle or
-  // more before the commit, to keep it off the commit path
-  reg [SIDE_W-1:0] winner_sv;
-
-  always @(posedge clk) begin
-    if (winner_take) winner_sv <= side_sum(winner_right);
-  end
-
-  wire use_winner = commit && p1_bypass;
-  wire [PIX_W-1:0] left_sample = use_winner ? commit_right[0+:PIX_W] : p1_left_col[0+:PIX_W];
-  wire [SIDE_W-1:0] sv_now = use_winner ? winner_sv : p2_sv;
-  wire [DIFF_W-1:0] corner_left_now = use_winner ? abs_diff(
-      p1_corner_px, left_sample
-  ) : p2_corner_left;
   wire have_all = p1_left && p1_top && p1_corner;
 
-  // S as one carry-save sum of its four terms
-  localparam integer S_LEVELS = 2;
+  reg [SUM_W-1:0] p3_base;
+  reg [SUM_W-1:0] p3_left;
+  reg p3_all;
+
+  always @(posedge clk) begin
+    p3_base <= (p1_top ? {1'b0, p2_sh} : {SUM_W{1'b0}}) +
+        (have_all ? {3'd0, p2_corner_top} : {SUM_W{1'b0}});
+    p3_left <= (p1_left ? {1'b0, p2_sv} : {SUM_W{1'b0}}) +
+        (have_all ? {3'd0, p2_corner_left} : {SUM_W{1'b0}});
+    p3_all <= have_all;
+  end
+
+  // ===========================================================================
+  // Stage F1: winner terms, in the cycle of the decision
+  // ===========================================================================
+  // The winner's left-column terms are formed from each mode that becomes the
+  // best of its block, a cycle or more before the commit. p1_corner_px holds
+  // the next block's corner by then, because list_blk moved to that block at
+  // the first issue of this one.
+  reg [SIDE_W-1:0] winner_sv;
+  reg [DIFF_W-1:0] winner_corner;
+
+  always @(posedge clk) begin
+    if (winner_take) begin
+      winner_sv     <= side_sum(winner_right);
+      winner_corner <= abs_diff(p1_corner_px, winner_right[0+:PIX_W]);
+    end
+  end
+
+  // An odd block has its left neighbor inside the MB, so only the winner's
+  // corner term is gated by availability
+  wire use_winner = commit && p1_bypass;
+  wire [SIDE_W-1:0] sv_now = use_winner ? winner_sv : p2_sv;
+
   localparam integer S_ADD_LEVELS = 4;
 
-  wire [4*SUM_W-1:0] s_rows = {
-    p1_top ? {1'b0, p2_sh} : {SUM_W{1'b0}},
-    p1_left ? {1'b0, sv_now} : {SUM_W{1'b0}},
-    have_all ? {3'd0, p2_corner_top} : {SUM_W{1'b0}},
-    have_all ? {3'd0, corner_left_now} : {SUM_W{1'b0}}
+  wire [3*SUM_W-1:0] s_rows = {
+    p3_base,
+    use_winner ? {1'b0, winner_sv} : p3_left,
+    (use_winner && p3_all) ? {3'd0, winner_corner} : {SUM_W{1'b0}}
   };
   wire [SUM_W-1:0] s_part_sum;
   wire [SUM_W-1:0] s_part_carry;
   wire [SUM_W-1:0] s_total;
 
   tq_csa_tree #(
-      .ROWS  (4),
+      .ROWS  (3),
       .WIDTH (SUM_W),
-      .LEVELS(S_LEVELS)
+      .LEVELS(1)
   ) u_s_csa (
       .rows (s_rows),
       .sum  (s_part_sum),
