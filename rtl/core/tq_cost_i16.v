@@ -88,12 +88,10 @@ module tq_cost_i16 (
   reg [3:0] i16_p1_seen;  // by mode index
 
   // Pass order with two slots: P1 m0, P1 m1, P2 m0, P1 m2, P2 m1, ...
-  wire [2:0] pass_last = {i16_count[1:0], 1'b0} - 3'd1;
-  wire pass_is_p2 = (i16_pass == pass_last) ? 1'b1 : (i16_pass == 3'd0) ? 1'b0 : !i16_pass[0];
-  wire [2:0] pass_p1_index = (i16_pass + 3'd1) >> 1;
-  wire [      2:0] pass_p2_index = (i16_pass == pass_last) ? (i16_count - 3'd1) :
-                                   ((i16_pass >> 1) - 3'd1);
-  wire [1:0] pass_index = pass_is_p2 ? pass_p2_index[1:0] : pass_p1_index[1:0];
+  reg [2:0] pass_next;
+  reg pass_is_p2;
+  reg [1:0] pass_index;
+  reg pass_at_last;
   wire pass_slot = pass_index[0];
 
   // per-slot state
@@ -129,6 +127,37 @@ module tq_cost_i16 (
 
   assign i16_done = i16_issue_done && (i16_final_count == i16_started) && !i16_run;
 
+  // The pass is decoded from its next value into flops, to keep the mode
+  // count off the issue logic. The count is set by mb_setup and the
+  // sequencer starts two cycles or more later, so the decode is current
+  // whenever the sequencer runs.
+  wire [2:0] next_last = {i16_count[1:0], 1'b0} - 3'd1;
+  wire next_is_p2 = (pass_next == next_last) ? 1'b1 : (pass_next == 3'd0) ? 1'b0 : !pass_next[0];
+  wire [2:0] next_p1_index = (pass_next + 3'd1) >> 1;
+  wire [      2:0] next_p2_index = (pass_next == next_last) ? (i16_count - 3'd1) :
+                                   ((pass_next >> 1) - 3'd1);
+
+  always @(*) begin
+    pass_next = i16_pass;
+    if (mb_setup) begin
+      pass_next = 3'd0;
+    end else if (!luma_go && (i16_issue ? (i16_blk == 4'd15) : i16_skip)) begin
+      pass_next = i16_pass + 3'd1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_is_p2   <= 1'b0;
+      pass_index   <= 2'd0;
+      pass_at_last <= 1'b0;
+    end else begin
+      pass_is_p2   <= next_is_p2;
+      pass_index   <= next_is_p2 ? next_p2_index[1:0] : next_p1_index[1:0];
+      pass_at_last <= (pass_next == next_last);
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       i16_run        <= 1'b0;
@@ -146,14 +175,14 @@ module tq_cost_i16 (
       i16_blk <= i16_blk + 4'd1;
       if (i16_blk == 4'd15) begin
         i16_pass <= i16_pass + 3'd1;
-        if (i16_pass == pass_last) begin
+        if (pass_at_last) begin
           i16_run        <= 1'b0;
           i16_issue_done <= 1'b1;
         end
       end
     end else if (i16_skip) begin
       i16_pass <= i16_pass + 3'd1;
-      if (i16_pass == pass_last) begin
+      if (pass_at_last) begin
         i16_run        <= 1'b0;
         i16_issue_done <= 1'b1;
       end
@@ -529,7 +558,7 @@ module tq_cost_i16 (
 
   // Low product bits fall to the shift, and pass indices stay below 4
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = ^{j_total_p3[TQ_LR_SHIFT-1:0], pass_p1_index[2], pass_p2_index[2]};
+  wire unused_ok = ^{j_total_p3[TQ_LR_SHIFT-1:0], next_p1_index[2], next_p2_index[2]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
