@@ -15,6 +15,7 @@ module tq_cost_i4_chk (
     input logic [15:0] rate_tag,
     input logic        ssd_valid,
     input logic [15:0] ssd_tag,
+    input logic [ 8:0] ssd_mode_hot,
     input logic        mb_valid,
     input logic [ 3:0] mb_mode,
     input logic        j_valid,
@@ -54,6 +55,13 @@ module tq_cost_i4_chk (
       ssd_valid && !ssd_tag[I16_BIT] |-> ssd_tag[MODE_LSB+:TQ_ITAG_MODE_W] < I4_MODES)
   else $error("I4 SSD tagged with mode %0d", $sampled(ssd_tag[MODE_LSB+:TQ_ITAG_MODE_W]));
 
+  // The decoded mode that follows the SSD stages names the mode of the SSD
+  a_ssd_mode_hot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ssd_valid |-> ssd_mode_hot == (9'd1 << ssd_tag[MODE_LSB+:TQ_ITAG_MODE_W]))
+  else $error("SSD of mode %0d met the decoded mode %b",
+              $sampled(ssd_tag[MODE_LSB+:TQ_ITAG_MODE_W]), $sampled(ssd_mode_hot));
+
   a_lr_mode :
   assert property (@(posedge clk) disable iff (!rst_n) mb_valid |-> mb_mode < I4_MODES)
   else $error("I4 lambda-rate product stored for mode %0d", $sampled(mb_mode));
@@ -65,20 +73,21 @@ module tq_cost_i4_chk (
 endmodule
 
 bind tq_cost_i4 tq_cost_i4_chk u_tq_cost_i4_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .i4_issue   (i4_issue),
-    .i4_iss_mode(i4_iss_mode),
-    .lev_valid  (lev_valid),
-    .lev_tag    (lev_tag),
-    .rec_valid  (rec_valid),
-    .rec_tag    (rec_tag),
-    .rate_valid (rate_valid),
-    .rate_tag   (rate_tag),
-    .ssd_valid  (ssd_valid),
-    .ssd_tag    (ssd_tag),
-    .mb_valid   (mb_valid),
-    .mb_mode    (mb_mode),
-    .j_valid    (j_valid),
-    .j_mode     (j_mode)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .i4_issue    (i4_issue),
+    .i4_iss_mode (i4_iss_mode),
+    .lev_valid   (lev_valid),
+    .lev_tag     (lev_tag),
+    .rec_valid   (rec_valid),
+    .rec_tag     (rec_tag),
+    .rate_valid  (rate_valid),
+    .rate_tag    (rate_tag),
+    .ssd_valid   (ssd_valid),
+    .ssd_tag     (ssd_tag),
+    .ssd_mode_hot(ssd_mode_hot),
+    .mb_valid    (mb_valid),
+    .mb_mode     (mb_mode),
+    .j_valid     (j_valid),
+    .j_mode      (j_mode)
 );

@@ -357,6 +357,16 @@ module tq_cost_i4 (
     end
   end
 
+  // The SSD's mode is decoded as the reconstruction enters the two SSD stages
+  // and follows them, to keep the decode off the J adder
+  reg [I4_MODES-1:0] rec_mode_hot;
+  reg [I4_MODES-1:0] ssd_mode_hot;
+
+  always @(posedge clk) begin
+    rec_mode_hot <= {{(I4_MODES - 1) {1'b0}}, 1'b1} << rec_mode;
+    ssd_mode_hot <= rec_mode_hot;
+  end
+
   // Array reads by mode. A 4-bit mode can name entries past the ninth, so each read
   // is a select over the nine entries that gives zero past them.
   reg     [COST_W-1:0] ssd_mode_lr;
@@ -371,7 +381,7 @@ module tq_cost_i4 (
     j_mode_rec  = 128'd0;
     j_mode_tc   = {NZ_W{1'b0}};
     for (m = 0; m < I4_MODES; m = m + 1) begin
-      if (ssd_mode == m[3:0]) ssd_mode_lr = mode_lr[m];
+      ssd_mode_lr = ssd_mode_lr | ({COST_W{ssd_mode_hot[m]}} & mode_lr[m]);
       if (j_mode == m[3:0]) begin
         j_mode_lev = mode_lev[m];
         j_mode_rec = mode_rec[m];
@@ -385,6 +395,8 @@ module tq_cost_i4 (
   localparam integer SAT_W = COST_W + 1;
   localparam integer SAT_LEVELS = 6;
 
+  // The SSD stays below 2^26 and the stored product below 2^28, so J never
+  // saturates
   wire [SAT_W-1:0] j_total;
 
   tq_add_prefix #(
@@ -399,7 +411,7 @@ module tq_cost_i4 (
   always @(posedge clk) begin
     j_last <= ssd_tag[TQ_ITAG_LAST];
     j_mode <= ssd_mode;
-    j_cost <= j_total[COST_W] ? COST_MAX : j_total[COST_W-1:0];
+    j_cost <= j_total[COST_W-1:0];
   end
 
   // Modes arrive in ascending order, so only a strictly lower cost replaces the best and
@@ -554,7 +566,7 @@ module tq_cost_i4 (
   // Only the I4 mode-bit fields are used here
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = ^{
-    mb_lr_full[TQ_LR_SHIFT-1:0], commit_rem[3], sel_blk[3], ws_modebits0[31:16], early_total[0]
+    mb_lr_full[TQ_LR_SHIFT-1:0], commit_rem[3], sel_blk[3], ws_modebits0[31:16], early_total[0], j_total[COST_W]
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
