@@ -590,7 +590,6 @@ module tq_cost (
   wire [     255:0] best4_lev;
   wire [     127:0] best4_rec;
   wire              best4_take;
-  wire [      31:0] best4_take_col;
   wire [       2:0] i4_buf;
   wire              i4_finished;
   wire              i4_cut;
@@ -664,7 +663,6 @@ module tq_cost (
       .best4_lev      (best4_lev),
       .best4_rec      (best4_rec),
       .best4_take     (best4_take),
-      .best4_take_col (best4_take_col),
       .i4_buf         (i4_buf),
       .i4_finished    (i4_finished),
       .i4_cut         (i4_cut),
@@ -714,8 +712,11 @@ module tq_cost (
       .commit_raster  (i4_raster),
       .commit_mode    (best4_mode),
       .commit_rec     (best4_rec),
+      .cand_valid     (rec_valid && !rec_tag[TQ_ITAG_I16]),
+      .cand_mode      (rec_tag[TQ_ITAG_MODE_LSB+:TQ_ITAG_MODE_W]),
+      .cand_rec       (rec),
       .winner_take    (best4_take),
-      .winner_right   (best4_take_col),
+      .winner_mode    (j_mode),
       .chain_modes    (i4_modes_r),
       .list_valid     (list_valid),
       .list_mask      (list_mask)

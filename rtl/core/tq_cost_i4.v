@@ -59,7 +59,6 @@ module tq_cost_i4 (
     output reg  [255:0] best4_lev,
     output reg  [127:0] best4_rec,
     output wire         best4_take,
-    output wire [ 31:0] best4_take_col,
     output reg  [  2:0] i4_buf,
     output reg          i4_finished,
     output reg          i4_cut,
@@ -422,16 +421,7 @@ module tq_cost_i4 (
 
   wire              j_better = !best4_have || (j_cost < best4_cost);
 
-  // Right column of the mode being compared, raster pixels 3, 7, 11 and 15
-  localparam integer PIX_W = TQ_PIX_BITS;
-
   assign best4_take = j_valid && j_better;
-  assign best4_take_col = {
-    j_mode_rec[15*PIX_W+:PIX_W],
-    j_mode_rec[11*PIX_W+:PIX_W],
-    j_mode_rec[7*PIX_W+:PIX_W],
-    j_mode_rec[3*PIX_W+:PIX_W]
-  };
 
   assign i4_commit_now = commit_pending;
 

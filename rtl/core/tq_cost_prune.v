@@ -34,8 +34,11 @@ module tq_cost_prune (
     input  wire [  3:0] commit_raster,
     input  wire [  3:0] commit_mode,
     input  wire [127:0] commit_rec,
+    input  wire         cand_valid,
+    input  wire [  3:0] cand_mode,
+    input  wire [127:0] cand_rec,
     input  wire         winner_take,
-    input  wire [ 31:0] winner_right,
+    input  wire [  3:0] winner_mode,
     input  wire [ 63:0] chain_modes,
     output reg          list_valid,
     output reg  [  8:0] list_mask
@@ -176,9 +179,9 @@ module tq_cost_prune (
     commit_rec[3*PIX_W+:PIX_W]
   };
 
-  // Only the bottom row and the right column of a winner are referenced
+  // Only the bottom row and the right column of a reconstruction are referenced
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = ^commit_rec;
+  wire unused_ok = ^{commit_rec, cand_rec};
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -297,17 +300,48 @@ module tq_cost_prune (
   // ===========================================================================
   // Stage F1: winner terms, in the cycle of the decision
   // ===========================================================================
-  // The winner's left-column terms are formed from each mode that becomes the
-  // best of its block, a cycle or more before the commit. p1_corner_px holds
+  // The left-column terms of every I4 candidate are formed as its
+  // reconstruction arrives, and those of each mode that becomes the best of
+  // its block are kept, a cycle or more before the commit. p1_corner_px holds
   // the next block's corner by then, because list_blk moved to that block at
   // the first issue of this one.
+  wire [ROW_W-1:0] cand_right = {
+    cand_rec[15*PIX_W+:PIX_W],
+    cand_rec[11*PIX_W+:PIX_W],
+    cand_rec[7*PIX_W+:PIX_W],
+    cand_rec[3*PIX_W+:PIX_W]
+  };
+
+  reg [SIDE_W-1:0] mode_sv[0:I4_MODES-1];
+  reg [DIFF_W-1:0] mode_corner[0:I4_MODES-1];
+  reg [SIDE_W-1:0] pick_sv;
+  reg [DIFF_W-1:0] pick_corner;
   reg [SIDE_W-1:0] winner_sv;
   reg [DIFF_W-1:0] winner_corner;
+  integer m;
+
+  always @(posedge clk) begin
+    for (m = 0; m < I4_MODES; m = m + 1) begin
+      if (cand_valid && cand_mode == m[3:0]) begin
+        mode_sv[m]     <= side_sum(cand_right);
+        mode_corner[m] <= abs_diff(p1_corner_px, cand_right[0+:PIX_W]);
+      end
+    end
+  end
+
+  always @(*) begin
+    pick_sv     = {SIDE_W{1'b0}};
+    pick_corner = {DIFF_W{1'b0}};
+    for (m = 0; m < I4_MODES; m = m + 1) begin
+      pick_sv     = pick_sv | ({SIDE_W{winner_mode == m[3:0]}} & mode_sv[m]);
+      pick_corner = pick_corner | ({DIFF_W{winner_mode == m[3:0]}} & mode_corner[m]);
+    end
+  end
 
   always @(posedge clk) begin
     if (winner_take) begin
-      winner_sv     <= side_sum(winner_right);
-      winner_corner <= abs_diff(p1_corner_px, winner_right[0+:PIX_W]);
+      winner_sv     <= pick_sv;
+      winner_corner <= pick_corner;
     end
   end
 
