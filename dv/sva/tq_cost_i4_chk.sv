@@ -1,10 +1,13 @@
 // =============================================================================
-// tq_cost_i4_chk.sv : mode range checks of the I4 chain
+// tq_cost_i4_chk.sv : mode range and schedule checks of the I4 chain
 // =============================================================================
 
 module tq_cost_i4_chk (
     input logic        clk,
     input logic        rst_n,
+    input logic        mb_setup,
+    input logic        best4_take,
+    input logic        commit_pending,
     input logic        i4_issue,
     input logic [ 3:0] i4_iss_mode,
     input logic        lev_valid,
@@ -62,6 +65,21 @@ module tq_cost_i4_chk (
   else $error("SSD of mode %0d met the decoded mode %b",
               $sampled(ssd_tag[MODE_LSB+:TQ_ITAG_MODE_W]), $sampled(ssd_mode_hot));
 
+  // The I4 sum of a block is formed when a J is taken and copied at the
+  // commit, so no MB setup may fall between the two
+  logic take_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) take_open <= 1'b0;
+    else if (commit_pending) take_open <= 1'b0;
+    else if (best4_take) take_open <= 1'b1;
+  end
+
+  a_take_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mb_setup |-> !take_open && !best4_take && !commit_pending)
+  else $error("MB setup between a taken J and its block commit");
+
   a_lr_mode :
   assert property (@(posedge clk) disable iff (!rst_n) mb_valid |-> mb_mode < I4_MODES)
   else $error("I4 lambda-rate product stored for mode %0d", $sampled(mb_mode));
@@ -73,21 +91,24 @@ module tq_cost_i4_chk (
 endmodule
 
 bind tq_cost_i4 tq_cost_i4_chk u_tq_cost_i4_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .i4_issue    (i4_issue),
-    .i4_iss_mode (i4_iss_mode),
-    .lev_valid   (lev_valid),
-    .lev_tag     (lev_tag),
-    .rec_valid   (rec_valid),
-    .rec_tag     (rec_tag),
-    .rate_valid  (rate_valid),
-    .rate_tag    (rate_tag),
-    .ssd_valid   (ssd_valid),
-    .ssd_tag     (ssd_tag),
-    .ssd_mode_hot(ssd_mode_hot),
-    .mb_valid    (mb_valid),
-    .mb_mode     (mb_mode),
-    .j_valid     (j_valid),
-    .j_mode      (j_mode)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .mb_setup      (mb_setup),
+    .best4_take    (best4_take),
+    .commit_pending(commit_pending),
+    .i4_issue      (i4_issue),
+    .i4_iss_mode   (i4_iss_mode),
+    .lev_valid     (lev_valid),
+    .lev_tag       (lev_tag),
+    .rec_valid     (rec_valid),
+    .rec_tag       (rec_tag),
+    .rate_valid    (rate_valid),
+    .rate_tag      (rate_tag),
+    .ssd_valid     (ssd_valid),
+    .ssd_tag       (ssd_tag),
+    .ssd_mode_hot  (ssd_mode_hot),
+    .mb_valid      (mb_valid),
+    .mb_mode       (mb_mode),
+    .j_valid       (j_valid),
+    .j_mode        (j_mode)
 );

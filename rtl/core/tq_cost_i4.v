@@ -462,9 +462,18 @@ module tq_cost_i4 (
       .LEVELS(SAT_LEVELS)
   ) u_sum_add (
       .a  ({1'b0, i4_sum}),
-      .b  ({1'b0, best4_cost}),
+      .b  ({1'b0, j_cost}),
       .sum(sum_total)
   );
+
+  // The running sum with each new best J is formed as that J is taken, so the
+  // commit only copies it. i4_sum holds still from a block's first J to its
+  // commit.
+  reg [COST_W-1:0] i4_sum_next;
+
+  always @(posedge clk) begin
+    if (best4_take) i4_sum_next <= sum_total[COST_W] ? COST_MAX : sum_total[COST_W-1:0];
+  end
 
   tq_add_prefix #(
       .WIDTH (SAT_W),
@@ -483,7 +492,7 @@ module tq_cost_i4 (
       i4_mode[i4_raster]     <= best4_mode;
       i4_mpm_flag[i4_raster] <= commit_is_mpm;
       i4_rem[i4_raster]      <= commit_is_mpm ? 3'd0 : commit_rem[2:0];
-      i4_sum                 <= sum_total[COST_W] ? COST_MAX : sum_total[COST_W-1:0];
+      i4_sum                 <= i4_sum_next;
     end
     // The MB decision reads the cost two cycles or more after the chain
     // finishes, so the sum and its saturation take a cycle each
