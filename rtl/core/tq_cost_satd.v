@@ -47,7 +47,6 @@ module tq_cost_satd (
   localparam integer AC_W = MAG_W + 4;  // one block, <= 61200
   localparam integer U_ROW1_W = DC_W + 1;
   localparam integer U_ROW2_W = DC_W + 2;
-  localparam integer U_COL1_W = DC_W + 3;
   localparam integer U_COL2_W = DC_W + 4;  // U, 15 bits signed
   localparam integer U_MAG_W = U_COL2_W - 1;  // |U| <= 16320
   localparam integer U8_W = U_MAG_W + 1;
@@ -305,7 +304,7 @@ module tq_cost_satd (
   reg signed [U_ROW1_W-1:0] u_row1[0:PIXELS-1];
   reg signed [U_ROW2_W-1:0] u_row2[0:PIXELS-1];
   reg signed [U_ROW2_W-1:0] u_row2_p6[0:PIXELS-1];
-  reg signed [U_COL1_W-1:0] u_col1[0:PIXELS-1];
+  wire [U_COL2_W-1:0] u_coef_sum[0:PIXELS-1];
   reg signed [U_COL2_W-1:0] u_coef[0:PIXELS-1];
   reg signed [U_COL2_W-1:0] u_coef_p7[0:PIXELS-1];
   reg u_valid_p6;
@@ -326,17 +325,63 @@ module tq_cost_satd (
       u_row2[4*i+2] = u_row1[4*i+1] - u_row1[4*i+3];
       u_row2[4*i+3] = u_row1[4*i+1] + u_row1[4*i+3];
     end
-    for (j = 0; j < 4; j = j + 1) begin
-      u_col1[j]    = u_row2_p6[j] + u_row2_p6[4+j];
-      u_col1[4+j]  = u_row2_p6[j] - u_row2_p6[4+j];
-      u_col1[8+j]  = u_row2_p6[8+j] + u_row2_p6[12+j];
-      u_col1[12+j] = u_row2_p6[8+j] - u_row2_p6[12+j];
-      u_coef[j]    = u_col1[j] + u_col1[8+j];
-      u_coef[4+j]  = u_col1[j] - u_col1[8+j];
-      u_coef[8+j]  = u_col1[4+j] - u_col1[12+j];
-      u_coef[12+j] = u_col1[4+j] + u_col1[12+j];
+    for (i = 0; i < PIXELS; i = i + 1) begin
+      u_coef[i] = $signed(u_coef_sum[i]);
     end
   end
+
+  // Columns: both butterflies of a column at once, each coefficient a
+  // carry-save sum of the column's four terms. A negated term is
+  // complemented and its +1 goes into a constant row.
+  localparam [3:0] U_NEG_1 = 4'b1100;  // term 1 negated, by output row
+  localparam [3:0] U_NEG_2 = 4'b0110;
+  localparam [3:0] U_NEG_3 = 4'b1010;
+  localparam integer U_CSA_LEVELS = 3;  // 5 rows to 2
+  localparam integer U_ADD_LEVELS = 4;
+  localparam integer U_EXT_W = U_COL2_W - U_ROW2_W;
+  genvar uc;
+  genvar ur;
+
+  generate
+    for (uc = 0; uc < 4; uc = uc + 1) begin : g_u_col
+      wire [U_COL2_W-1:0] term0 = {{U_EXT_W{u_row2_p6[uc][U_ROW2_W-1]}}, u_row2_p6[uc]};
+      wire [U_COL2_W-1:0] term1 = {{U_EXT_W{u_row2_p6[4+uc][U_ROW2_W-1]}}, u_row2_p6[4+uc]};
+      wire [U_COL2_W-1:0] term2 = {{U_EXT_W{u_row2_p6[8+uc][U_ROW2_W-1]}}, u_row2_p6[8+uc]};
+      wire [U_COL2_W-1:0] term3 = {{U_EXT_W{u_row2_p6[12+uc][U_ROW2_W-1]}}, u_row2_p6[12+uc]};
+
+      for (ur = 0; ur < 4; ur = ur + 1) begin : g_u_row
+        localparam [1:0] ONES = {1'b0, U_NEG_1[ur]} + {1'b0, U_NEG_2[ur]} + {1'b0, U_NEG_3[ur]};
+        wire [5*U_COL2_W-1:0] rows = {
+          {{(U_COL2_W - 2) {1'b0}}, ONES},
+          U_NEG_3[ur] ? ~term3 : term3,
+          U_NEG_2[ur] ? ~term2 : term2,
+          U_NEG_1[ur] ? ~term1 : term1,
+          term0
+        };
+        wire [U_COL2_W-1:0] part_sum;
+        wire [U_COL2_W-1:0] part_carry;
+
+        tq_csa_tree #(
+            .ROWS  (5),
+            .WIDTH (U_COL2_W),
+            .LEVELS(U_CSA_LEVELS)
+        ) u_csa (
+            .rows (rows),
+            .sum  (part_sum),
+            .carry(part_carry)
+        );
+
+        tq_add_prefix #(
+            .WIDTH (U_COL2_W),
+            .LEVELS(U_ADD_LEVELS)
+        ) u_add (
+            .a  (part_sum),
+            .b  (part_carry),
+            .sum(u_coef_sum[4*ur+uc])
+        );
+      end
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (u_valid_p5) begin
