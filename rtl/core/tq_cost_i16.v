@@ -221,10 +221,6 @@ module tq_cost_i16 (
   wire [1:0] ac_y = i16_blk[3:2];
   wire ac_have_a = (ac_x != 2'd0) || avail_a;
   wire ac_have_b = (ac_y != 2'd0) || avail_b;
-  wire [  NZ_W-1:0] ac_count_a = (ac_x != 2'd0) ? i16_tc[pass_slot][i16_blk-4'd1] :
-      nbr_left_nz[NZ_W*ac_y+:NZ_W];
-  wire [  NZ_W-1:0] ac_count_b = (ac_y != 2'd0) ? i16_tc[pass_slot][i16_blk-4'd4] :
-      nbr_top_nz[NZ_W*ac_x+:NZ_W];
   wire [7:0] ac_token;
 
   tq_cost_token u_token (
@@ -234,6 +230,23 @@ module tq_cost_i16 (
       .ws_token  (ws_token),
       .token_bits(ac_token)
   );
+
+  // Neighbor counts of the block in the next cycle, read a cycle ahead to
+  // keep the block select off the context class. A slot's counts and the
+  // neighbor MB's counts hold still during its second pass.
+  reg  [NZ_W-1:0] ac_count_a;
+  reg  [NZ_W-1:0] ac_count_b;
+  wire [     3:0] blk_next = mb_setup ? 4'd0 : (!luma_go && i16_issue) ? i16_blk + 4'd1 : i16_blk;
+  wire [     1:0] x_next = blk_next[1:0];
+  wire [     1:0] y_next = blk_next[3:2];
+  wire            slot_next = next_is_p2 ? next_p2_index[0] : next_p1_index[0];
+
+  always @(posedge clk) begin
+    ac_count_a <= (x_next != 2'd0) ? i16_tc[slot_next][blk_next-4'd1] :
+        nbr_left_nz[NZ_W*y_next+:NZ_W];
+    ac_count_b <= (y_next != 2'd0) ? i16_tc[slot_next][blk_next-4'd4] :
+        nbr_top_nz[NZ_W*x_next+:NZ_W];
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
