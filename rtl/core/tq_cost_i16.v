@@ -332,13 +332,16 @@ module tq_cost_i16 (
     end
   end
 
-  // SSD totals, one adder per slot so that the slot bit only enables
+  // SSD and AC bit totals, one adder per slot so that the slot bit only
+  // enables
   localparam integer SSD_LEVELS = 5;
+  localparam integer AC_SUM_LEVELS = 5;
   wire [SSD_W-1:0] fin_ssd_next[0:1];
+  wire [AC_SUM_W-1:0] fin_ac_next[0:1];
   genvar k;
 
   generate
-    for (k = 0; k < 2; k = k + 1) begin : g_ssd_add
+    for (k = 0; k < 2; k = k + 1) begin : g_slot_add
       tq_add_prefix #(
           .WIDTH (SSD_W),
           .LEVELS(SSD_LEVELS)
@@ -346,6 +349,15 @@ module tq_cost_i16 (
           .a  (fin_ssd[k]),
           .b  (ssd_sum),
           .sum(fin_ssd_next[k])
+      );
+
+      tq_add_prefix #(
+          .WIDTH (AC_SUM_W),
+          .LEVELS(AC_SUM_LEVELS)
+      ) u_ac_add (
+          .a  (fin_ac_bits[k]),
+          .b  ({{(AC_SUM_W - RATE_W) {1'b0}}, ac_bits_p3}),
+          .sum(fin_ac_next[k])
       );
     end
   endgenerate
@@ -375,7 +387,7 @@ module tq_cost_i16 (
       fin_ssd[ssd_tag[TQ_ITAG_SLOT]] <= fin_ssd_next[ssd_tag[TQ_ITAG_SLOT]];
     end
     if (ac_valid_p3) begin
-      fin_ac_bits[ac_slot_p3] <= fin_ac_bits[ac_slot_p3] + {4'd0, ac_bits_p3};
+      fin_ac_bits[ac_slot_p3] <= fin_ac_next[ac_slot_p3];
     end
   end
 
