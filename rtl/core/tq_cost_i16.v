@@ -232,20 +232,23 @@ module tq_cost_i16 (
   );
 
   // Neighbor counts of the block in the next cycle, read a cycle ahead to
-  // keep the block select off the context class. A slot's counts and the
-  // neighbor MB's counts hold still during its second pass.
-  reg  [NZ_W-1:0] ac_count_a;
-  reg  [NZ_W-1:0] ac_count_b;
-  wire [     3:0] blk_next = mb_setup ? 4'd0 : (!luma_go && i16_issue) ? i16_blk + 4'd1 : i16_blk;
-  wire [     1:0] x_next = blk_next[1:0];
-  wire [     1:0] y_next = blk_next[3:2];
-  wire            slot_next = next_is_p2 ? next_p2_index[0] : next_p1_index[0];
+  // keep the block select off the context class. The blocks of a pass issue
+  // on consecutive cycles, so the next block is the one after this when this
+  // one issues, and else block 0, which reads only the neighbor MB's counts.
+  // A slot's counts hold still during its second pass.
+  reg [NZ_W-1:0] ac_count_a;
+  reg [NZ_W-1:0] ac_count_b;
+  wire [3:0] ahead_blk = i16_blk + 4'd1;
+  wire [1:0] ahead_x = ahead_blk[1:0];
+  wire [1:0] ahead_y = ahead_blk[3:2];
+  wire [NZ_W-1:0] ahead_a = (ahead_x != 2'd0) ? i16_tc[pass_slot][i16_blk] :
+      nbr_left_nz[NZ_W*ahead_y+:NZ_W];
+  wire [NZ_W-1:0] ahead_b = (ahead_y != 2'd0) ? i16_tc[pass_slot][ahead_blk-4'd4] :
+      nbr_top_nz[NZ_W*ahead_x+:NZ_W];
 
   always @(posedge clk) begin
-    ac_count_a <= (x_next != 2'd0) ? i16_tc[slot_next][blk_next-4'd1] :
-        nbr_left_nz[NZ_W*y_next+:NZ_W];
-    ac_count_b <= (y_next != 2'd0) ? i16_tc[slot_next][blk_next-4'd4] :
-        nbr_top_nz[NZ_W*x_next+:NZ_W];
+    ac_count_a <= i16_issue ? ahead_a : nbr_left_nz[0+:NZ_W];
+    ac_count_b <= i16_issue ? ahead_b : nbr_top_nz[0+:NZ_W];
   end
 
   always @(posedge clk or negedge rst_n) begin
