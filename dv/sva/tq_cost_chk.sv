@@ -75,6 +75,10 @@ module tq_cost_chk (
     input logic         mb_pruned,
     input logic         mb_early,
     input logic         list_valid,
+    input logic         list_req,
+    input logic         i16_issue,
+    input logic [  3:0] i16_iss_blk,
+    input logic [  3:0] list_blk,
     input logic         i4_cut,
     input logic         i4_finished,
     input logic         issue_satd_p1,
@@ -445,6 +449,25 @@ module tq_cost_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       mb_state == ST_ADD |-> $past(i4_finished, 2))
   else $error("MB costs added before the I4 cost was formed");
+
+  // tq_cost_prune prepares a list over three stages from a settled block
+  // number, and selects the winner's terms for an odd block without looking at
+  // the commit
+  a_list_blk_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      list_req |-> $stable(list_blk) && $past($stable(list_blk)) && $past($stable(list_blk), 2))
+  else $error("list of block %0d requested while its number moved", list_blk);
+  a_list_odd_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      list_req && list_blk[0] |-> commit_pending)
+  else $error("list of odd block %0d requested without a commit", list_blk);
+
+  // tq_cost_i16 reads the AC neighbor counts a cycle ahead, for the block
+  // after the one issued or else for block 0
+  a_i16_blocks_back_to_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i16_issue && i16_iss_blk != 4'd0 |-> $past(i16_issue))
+  else $error("I16 block %0d issued after an idle cycle", i16_iss_blk);
 
   // The next block's list is formed at most 2 cycles after a decision
   a_list_in_time :

@@ -312,6 +312,12 @@ module tq_cost_prune (
     cand_rec[3*PIX_W+:PIX_W]
   };
 
+  // The differences and their sum take a stage each, since the best mode
+  // is taken three cycles after its reconstruction.
+  reg cand_valid_q;
+  reg [3:0] cand_mode_q;
+  reg [3*DIFF_W-1:0] cand_diffs_q;
+  reg [DIFF_W-1:0] cand_corner_q;
   reg [SIDE_W-1:0] mode_sv[0:I4_MODES-1];
   reg [DIFF_W-1:0] mode_corner[0:I4_MODES-1];
   reg [SIDE_W-1:0] pick_sv;
@@ -320,11 +326,27 @@ module tq_cost_prune (
   reg [DIFF_W-1:0] winner_corner;
   integer m;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_valid_q <= 1'b0;
+    end else begin
+      cand_valid_q <= cand_valid;
+    end
+  end
+
   always @(posedge clk) begin
+    cand_mode_q <= cand_mode;
+    cand_diffs_q <= {
+      abs_diff(cand_right[2*PIX_W+:PIX_W], cand_right[3*PIX_W+:PIX_W]),
+      abs_diff(cand_right[PIX_W+:PIX_W], cand_right[2*PIX_W+:PIX_W]),
+      abs_diff(cand_right[0+:PIX_W], cand_right[PIX_W+:PIX_W])
+    };
+    cand_corner_q <= abs_diff(p1_corner_px, cand_right[0+:PIX_W]);
     for (m = 0; m < I4_MODES; m = m + 1) begin
-      if (cand_valid && cand_mode == m[3:0]) begin
-        mode_sv[m]     <= side_sum(cand_right);
-        mode_corner[m] <= abs_diff(p1_corner_px, cand_right[0+:PIX_W]);
+      if (cand_valid_q && cand_mode_q == m[3:0]) begin
+        mode_sv[m] <= {2'd0, cand_diffs_q[0+:DIFF_W]} + {2'd0, cand_diffs_q[DIFF_W+:DIFF_W]} +
+            {2'd0, cand_diffs_q[2*DIFF_W+:DIFF_W]};
+        mode_corner[m] <= cand_corner_q;
       end
     end
   end
@@ -346,8 +368,10 @@ module tq_cost_prune (
   end
 
   // An odd block has its left neighbor inside the MB, so only the winner's
-  // corner term is gated by availability
-  wire use_winner = commit && p1_bypass;
+  // corner term is gated by availability. Its list is requested only by the
+  // commit of the block before it, so the bypass alone selects the winner and
+  // the commit's fan-out stays off S.
+  wire use_winner = p1_bypass;
   wire [SIDE_W-1:0] sv_now = use_winner ? winner_sv : p2_sv;
 
   localparam integer S_ADD_LEVELS = 4;
