@@ -724,9 +724,9 @@ samples, the neighbor modes and the SPP ranking, the second forms the row,
 column and corner differences, and the third adds them into the top-row
 terms and the left-column terms. When block ``k`` is the left neighbor,
 that is when ``k + 1`` is odd, the left-column terms come from the winner's
-reconstruction instead. They are formed from each mode that becomes the
-best of block ``k``, and the two sets of terms are added in the cycle of
-block ``k``'s commit. In the next cycle
+reconstruction instead. They are formed from every I4 reconstruction as it
+arrives and kept by mode, and those of the best mode of block ``k`` are
+added to the top-row terms in the cycle of block ``k``'s commit. In the next cycle
 it compares the sums with the thresholds and selects the rule. The list is
 valid two cycles after the commit, and its first mode is requested one cycle
 later. The threshold products are formed once per MB by shifts and adds.
