@@ -14,7 +14,10 @@ module tq_cost_satd_chk (
     input logic        satd_done,
     input logic [ 1:0] satd_mode,
     input logic [79:0] satd_value,
-    input logic        best_valid_q
+    input logic        best_valid_q,
+    input logic        u_valid_p9,
+    input logic [19:0] ac_total_p9,
+    input logic [19:0] ac_total_now
 );
 
   localparam int DONE_LIMIT = 12;
@@ -124,6 +127,11 @@ module tq_cost_satd_chk (
       (issued_q[3] || satd_value[79:60] == '0))
   else $error("SATD of a mode that was not issued is not zero");
 
+  // The AC sum is taken a stage before the total and must not move after
+  a_ac_total_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) u_valid_p9 |-> ac_total_p9 == ac_total_now)
+  else $error("AC sum of the mode changed after it was taken");
+
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n)
       satd_in_valid && satd_in_mode_last && !satd_in_last ##1 satd_in_valid);
@@ -144,5 +152,8 @@ bind tq_cost_satd tq_cost_satd_chk u_tq_cost_satd_chk (
     .satd_done        (satd_done),
     .satd_mode        (satd_mode),
     .satd_value       (satd_value),
-    .best_valid_q     (best_valid_q)
+    .best_valid_q     (best_valid_q),
+    .u_valid_p9       (u_valid_p9),
+    .ac_total_p9      (ac_total_p9),
+    .ac_total_now     (ac_total_q[u_mode_p9])
 );

@@ -492,12 +492,22 @@ module tq_cost_satd (
     end
   end
 
+  // The mode's AC sum is taken at stage 9, to keep the mode select off the
+  // total adder. Its last block is added at stage 7, a cycle before.
+  reg [SATD_W-1:0] ac_total_p9;
+
+  always @(posedge clk) begin
+    if (u_valid_p8) begin
+      ac_total_p9 <= ac_total_q[u_mode_p8];
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Stage 10: mode totals
   // ---------------------------------------------------------------------------
   // A 3:2 row folds the two DC partial sums into the AC sum, so one adder
-  // finishes the total. The AC sum of the mode is complete two cycles earlier.
-  wire [SATD_W-1:0] total_a = ac_total_q[u_mode_p9];
+  // finishes the total
+  wire [SATD_W-1:0] total_a = ac_total_p9;
   wire [SATD_W-1:0] total_b = {{(SATD_W - U2_W) {1'b0}}, u2_p9[0]};
   wire [SATD_W-1:0] total_c = {{(SATD_W - U2_W) {1'b0}}, u2_p9[1]};
   wire [SATD_W-1:0] total_save = total_a ^ total_b ^ total_c;
