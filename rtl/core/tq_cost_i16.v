@@ -106,6 +106,8 @@ module tq_cost_i16 (
   // finishing state, copied at the start of pass 2
   reg [2:0] fin_buf[0:1];
   reg [NZ_W-1:0] fin_tc[0:1][0:BLOCKS-1];
+  reg fin_copy;
+  reg fin_copy_slot;
   reg [1:0] fin_pending;
   reg [SSD_W-1:0] fin_ssd[0:1];
   reg [4:0] fin_ssd_count[0:1];
@@ -286,17 +288,21 @@ module tq_cost_i16 (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dc_ready     <= 2'b00;
-      i16_dc_done  <= 2'b00;
-      fin_pending  <= 2'b00;
-      fin_ssd_full <= 2'b00;
-      fin_ac_full  <= 2'b00;
+      dc_ready      <= 2'b00;
+      i16_dc_done   <= 2'b00;
+      fin_copy      <= 1'b0;
+      fin_copy_slot <= 1'b0;
+      fin_pending   <= 2'b00;
+      fin_ssd_full  <= 2'b00;
+      fin_ac_full   <= 2'b00;
       for (b = 0; b < 2; b = b + 1) begin
         i16_rate_count[b] <= 5'd0;
         fin_ssd_count[b]  <= 5'd0;
         fin_ac_count[b]   <= 5'd0;
       end
     end else begin
+      fin_copy      <= i16_p2_start;
+      fin_copy_slot <= pass_slot;
       if (mb_setup) begin
         dc_ready    <= 2'b00;
         i16_dc_done <= 2'b00;
@@ -378,13 +384,17 @@ module tq_cost_i16 (
       i16_dc_bits[rate_tag[TQ_ITAG_SLOT]] <= rate_bits;
     end
     if (i16_p2_start) begin
-      fin_buf[pass_slot] <= i16_buf[pass_slot];
+      fin_buf[pass_slot]       <= i16_buf[pass_slot];
       fin_mode[2*pass_slot+:2] <= i16_mode[pass_slot];
+      fin_ssd[pass_slot]       <= {SSD_W{1'b0}};
+      fin_ac_bits[pass_slot]   <= {AC_SUM_W{1'b0}};
+    end
+    // The counts are copied a cycle after the pass-2 start, to keep the issue
+    // logic off their enables. The slot's counts hold through its second pass.
+    if (fin_copy) begin
       for (b = 0; b < BLOCKS; b = b + 1) begin
-        fin_tc[pass_slot][b] <= i16_tc[pass_slot][b];
+        fin_tc[fin_copy_slot][b] <= i16_tc[fin_copy_slot][b];
       end
-      fin_ssd[pass_slot]     <= {SSD_W{1'b0}};
-      fin_ac_bits[pass_slot] <= {AC_SUM_W{1'b0}};
     end
     if (ssd_valid && ssd_tag[TQ_ITAG_I16]) begin
       fin_ssd[ssd_tag[TQ_ITAG_SLOT]] <= fin_ssd_next[ssd_tag[TQ_ITAG_SLOT]];
