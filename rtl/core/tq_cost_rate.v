@@ -100,6 +100,41 @@ module tq_cost_rate (
     end
   endfunction
 
+  // Exponent of an escape, top_bit(word - 14), without the subtraction. Only a
+  // borrow out of the low four bits can lower the top bit of the high part, and
+  // it does so when that part is a power of two. High part 1 with a low part
+  // under 6 and high part 0 are the cases left.
+  function automatic [EXP_BITS-1:0] escape_exponent;
+    input [MAG_BITS-1:0] word;
+    reg     [MAG_BITS-5:0] high;
+    reg     [EXP_BITS-1:0] high_top;
+    reg                    high_many;
+    reg                    low_over;
+    integer                b;
+    begin
+      high      = word[MAG_BITS-1:4];
+      high_top  = top_bit({4'd0, high});
+      high_many = 1'b0;
+      for (b = 1; b < MAG_BITS - 4; b = b + 1) begin
+        high_many = high_many | (high[b] & (|(high & ~({(MAG_BITS - 4) {1'b1}} << b))));
+      end
+      low_over = (word[3:0] >= ESCAPE_BIAS[3:0]);
+      if (high == {(MAG_BITS - 4) {1'b0}}) begin
+        escape_exponent = low_over ? 4'd0 : 4'd15;
+      end else if (high_many || low_over) begin
+        escape_exponent = high_top + 4'd4;
+      end else if (high_top != 4'd0) begin
+        escape_exponent = high_top + 4'd3;
+      end else if (word[3:0] < 4'd2) begin
+        escape_exponent = 4'd1;
+      end else if (word[3:0] < 4'd6) begin
+        escape_exponent = 4'd2;
+      end else begin
+        escape_exponent = 4'd3;
+      end
+    end
+  endfunction
+
   // Magnitude of a level. A bit of the negation flips exactly when a lower bit
   // is set, which keeps the carry chain of -level off the input path.
   function automatic [MAG_BITS-1:0] magnitude;
@@ -204,7 +239,7 @@ module tq_cost_rate (
       escape_next[s] = (mag >= ESCAPE_MAG);
       level_index = level_row | {3'd0, mag[3:0]};
       small_bits_next[ENTRY_BITS*s+:ENTRY_BITS] = level_table[ENTRY_BITS*level_index+:ENTRY_BITS];
-      exponent_next[EXP_BITS*s+:EXP_BITS] = top_bit(mag - ESCAPE_BIAS);
+      exponent_next[EXP_BITS*s+:EXP_BITS] = escape_exponent(mag);
       tc_next = tc_next + {4'd0, nz_next[s]};
       if (nz_next[s]) last_next = s[3:0];
     end
