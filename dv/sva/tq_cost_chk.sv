@@ -456,18 +456,18 @@ module tq_cost_chk (
   a_list_blk_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
       list_req |-> $stable(list_blk) && $past($stable(list_blk)) && $past($stable(list_blk), 2))
-  else $error("list of block %0d requested while its number moved", list_blk);
+  else $error("list of block %0d requested while its number moved", $sampled(list_blk));
   a_list_odd_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
       list_req && list_blk[0] |-> commit_pending)
-  else $error("list of odd block %0d requested without a commit", list_blk);
+  else $error("list of odd block %0d requested without a commit", $sampled(list_blk));
 
   // tq_cost_i16 reads the AC neighbor counts a cycle ahead, for the block
   // after the one issued or else for block 0
   a_i16_blocks_back_to_back :
   assert property (@(posedge clk) disable iff (!rst_n)
       i16_issue && i16_iss_blk != 4'd0 |-> $past(i16_issue))
-  else $error("I16 block %0d issued after an idle cycle", i16_iss_blk);
+  else $error("I16 block %0d issued after an idle cycle", $sampled(i16_iss_blk));
 
   // The next block's list is formed at most 2 cycles after a decision
   a_list_in_time :
