@@ -88,12 +88,10 @@ module tq_cost_i16 (
   reg [3:0] i16_p1_seen;  // by mode index
 
   // Pass order with two slots: P1 m0, P1 m1, P2 m0, P1 m2, P2 m1, ...
-  wire [2:0] pass_last = {i16_count[1:0], 1'b0} - 3'd1;
-  wire pass_is_p2 = (i16_pass == pass_last) ? 1'b1 : (i16_pass == 3'd0) ? 1'b0 : !i16_pass[0];
-  wire [2:0] pass_p1_index = (i16_pass + 3'd1) >> 1;
-  wire [      2:0] pass_p2_index = (i16_pass == pass_last) ? (i16_count - 3'd1) :
-                                   ((i16_pass >> 1) - 3'd1);
-  wire [1:0] pass_index = pass_is_p2 ? pass_p2_index[1:0] : pass_p1_index[1:0];
+  reg [2:0] pass_next;
+  reg pass_is_p2;
+  reg [1:0] pass_index;
+  reg pass_at_last;
   wire pass_slot = pass_index[0];
 
   // per-slot state
@@ -108,11 +106,15 @@ module tq_cost_i16 (
   // finishing state, copied at the start of pass 2
   reg [2:0] fin_buf[0:1];
   reg [NZ_W-1:0] fin_tc[0:1][0:BLOCKS-1];
+  reg fin_copy;
+  reg fin_copy_slot;
   reg [1:0] fin_pending;
   reg [SSD_W-1:0] fin_ssd[0:1];
   reg [4:0] fin_ssd_count[0:1];
   reg [AC_SUM_W-1:0] fin_ac_bits[0:1];
   reg [4:0] fin_ac_count[0:1];
+  reg [1:0] fin_ssd_full;
+  reg [1:0] fin_ac_full;
 
   wire             i16_pass_ok = pass_is_p2 ?
       (dc_ready[pass_slot] && (i16_rate_count[pass_slot] == 5'd16)) :
@@ -126,6 +128,37 @@ module tq_cost_i16 (
   wire i16_p2_start = i16_issue && pass_is_p2 && (i16_blk == 4'd0);
 
   assign i16_done = i16_issue_done && (i16_final_count == i16_started) && !i16_run;
+
+  // The pass is decoded from its next value into flops, to keep the mode
+  // count off the issue logic. The count is set by mb_setup and the
+  // sequencer starts two cycles or more later, so the decode is current
+  // whenever the sequencer runs.
+  wire [2:0] next_last = {i16_count[1:0], 1'b0} - 3'd1;
+  wire next_is_p2 = (pass_next == next_last) ? 1'b1 : (pass_next == 3'd0) ? 1'b0 : !pass_next[0];
+  wire [2:0] next_p1_index = (pass_next + 3'd1) >> 1;
+  wire [      2:0] next_p2_index = (pass_next == next_last) ? (i16_count - 3'd1) :
+                                   ((pass_next >> 1) - 3'd1);
+
+  always @(*) begin
+    pass_next = i16_pass;
+    if (mb_setup) begin
+      pass_next = 3'd0;
+    end else if (!luma_go && (i16_issue ? (i16_blk == 4'd15) : i16_skip)) begin
+      pass_next = i16_pass + 3'd1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_is_p2   <= 1'b0;
+      pass_index   <= 2'd0;
+      pass_at_last <= 1'b0;
+    end else begin
+      pass_is_p2   <= next_is_p2;
+      pass_index   <= next_is_p2 ? next_p2_index[1:0] : next_p1_index[1:0];
+      pass_at_last <= (pass_next == next_last);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,14 +177,14 @@ module tq_cost_i16 (
       i16_blk <= i16_blk + 4'd1;
       if (i16_blk == 4'd15) begin
         i16_pass <= i16_pass + 3'd1;
-        if (i16_pass == pass_last) begin
+        if (pass_at_last) begin
           i16_run        <= 1'b0;
           i16_issue_done <= 1'b1;
         end
       end
     end else if (i16_skip) begin
       i16_pass <= i16_pass + 3'd1;
-      if (i16_pass == pass_last) begin
+      if (pass_at_last) begin
         i16_run        <= 1'b0;
         i16_issue_done <= 1'b1;
       end
@@ -190,10 +223,6 @@ module tq_cost_i16 (
   wire [1:0] ac_y = i16_blk[3:2];
   wire ac_have_a = (ac_x != 2'd0) || avail_a;
   wire ac_have_b = (ac_y != 2'd0) || avail_b;
-  wire [  NZ_W-1:0] ac_count_a = (ac_x != 2'd0) ? i16_tc[pass_slot][i16_blk-4'd1] :
-      nbr_left_nz[NZ_W*ac_y+:NZ_W];
-  wire [  NZ_W-1:0] ac_count_b = (ac_y != 2'd0) ? i16_tc[pass_slot][i16_blk-4'd4] :
-      nbr_top_nz[NZ_W*ac_x+:NZ_W];
   wire [7:0] ac_token;
 
   tq_cost_token u_token (
@@ -203,6 +232,26 @@ module tq_cost_i16 (
       .ws_token  (ws_token),
       .token_bits(ac_token)
   );
+
+  // Neighbor counts of the block in the next cycle, read a cycle ahead to
+  // keep the block select off the context class. The blocks of a pass issue
+  // on consecutive cycles, so the next block is the one after this when this
+  // one issues, and else block 0, which reads only the neighbor MB's counts.
+  // A slot's counts hold still during its second pass.
+  reg [NZ_W-1:0] ac_count_a;
+  reg [NZ_W-1:0] ac_count_b;
+  wire [3:0] ahead_blk = i16_blk + 4'd1;
+  wire [1:0] ahead_x = ahead_blk[1:0];
+  wire [1:0] ahead_y = ahead_blk[3:2];
+  wire [NZ_W-1:0] ahead_a = (ahead_x != 2'd0) ? i16_tc[pass_slot][i16_blk] :
+      nbr_left_nz[NZ_W*ahead_y+:NZ_W];
+  wire [NZ_W-1:0] ahead_b = (ahead_y != 2'd0) ? i16_tc[pass_slot][ahead_blk-4'd4] :
+      nbr_top_nz[NZ_W*ahead_x+:NZ_W];
+
+  always @(posedge clk) begin
+    ac_count_a <= i16_issue ? ahead_a : nbr_left_nz[0+:NZ_W];
+    ac_count_b <= i16_issue ? ahead_b : nbr_top_nz[0+:NZ_W];
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -228,28 +277,32 @@ module tq_cost_i16 (
     ac_bits_p3 <= rate_add(ac_rest_p2, {8'd0, ac_token_p2});
   end
 
-  wire [1:0] final_ready;
-  assign final_ready[0] = fin_pending[0] && i16_dc_done[0] && (fin_ssd_count[0] == 5'd16) &&
-      (fin_ac_count[0] == 5'd16);
-  assign final_ready[1] = fin_pending[1] && i16_dc_done[1] && (fin_ssd_count[1] == 5'd16) &&
-      (fin_ac_count[1] == 5'd16);
-  wire    final_fire = |final_ready;
-  wire    final_slot = !final_ready[0];
+  // The count compares are registered beside the counts, to keep them off the
+  // slot select of the rate sum
+  wire [1:0] final_ready = fin_pending & i16_dc_done & fin_ssd_full & fin_ac_full;
+  wire final_fire = |final_ready;
+  wire final_slot = !final_ready[0];
 
   // Slot bookkeeping
   integer b;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dc_ready    <= 2'b00;
-      i16_dc_done <= 2'b00;
-      fin_pending <= 2'b00;
+      dc_ready      <= 2'b00;
+      i16_dc_done   <= 2'b00;
+      fin_copy      <= 1'b0;
+      fin_copy_slot <= 1'b0;
+      fin_pending   <= 2'b00;
+      fin_ssd_full  <= 2'b00;
+      fin_ac_full   <= 2'b00;
       for (b = 0; b < 2; b = b + 1) begin
         i16_rate_count[b] <= 5'd0;
         fin_ssd_count[b]  <= 5'd0;
         fin_ac_count[b]   <= 5'd0;
       end
     end else begin
+      fin_copy      <= i16_p2_start;
+      fin_copy_slot <= pass_slot;
       if (mb_setup) begin
         dc_ready    <= 2'b00;
         i16_dc_done <= 2'b00;
@@ -270,12 +323,16 @@ module tq_cost_i16 (
         fin_pending[pass_slot]   <= 1'b1;
         fin_ssd_count[pass_slot] <= 5'd0;
         fin_ac_count[pass_slot]  <= 5'd0;
+        fin_ssd_full[pass_slot]  <= 1'b0;
+        fin_ac_full[pass_slot]   <= 1'b0;
       end
       if (ssd_valid && ssd_tag[TQ_ITAG_I16]) begin
         fin_ssd_count[ssd_tag[TQ_ITAG_SLOT]] <= fin_ssd_count[ssd_tag[TQ_ITAG_SLOT]] + 5'd1;
+        fin_ssd_full[ssd_tag[TQ_ITAG_SLOT]]  <= (fin_ssd_count[ssd_tag[TQ_ITAG_SLOT]] == 5'd15);
       end
       if (ac_valid_p3) begin
         fin_ac_count[ac_slot_p3] <= fin_ac_count[ac_slot_p3] + 5'd1;
+        fin_ac_full[ac_slot_p3]  <= (fin_ac_count[ac_slot_p3] == 5'd15);
       end
       if (final_fire) begin
         fin_pending[final_slot] <= 1'b0;
@@ -283,6 +340,36 @@ module tq_cost_i16 (
       end
     end
   end
+
+  // SSD and AC bit totals, one adder per slot so that the slot bit only
+  // enables
+  localparam integer SSD_LEVELS = 5;
+  localparam integer AC_SUM_LEVELS = 5;
+  wire [SSD_W-1:0] fin_ssd_next[0:1];
+  wire [AC_SUM_W-1:0] fin_ac_next[0:1];
+  genvar k;
+
+  generate
+    for (k = 0; k < 2; k = k + 1) begin : g_slot_add
+      tq_add_prefix #(
+          .WIDTH (SSD_W),
+          .LEVELS(SSD_LEVELS)
+      ) u_ssd_add (
+          .a  (fin_ssd[k]),
+          .b  (ssd_sum),
+          .sum(fin_ssd_next[k])
+      );
+
+      tq_add_prefix #(
+          .WIDTH (AC_SUM_W),
+          .LEVELS(AC_SUM_LEVELS)
+      ) u_ac_add (
+          .a  (fin_ac_bits[k]),
+          .b  ({{(AC_SUM_W - RATE_W) {1'b0}}, ac_bits_p3}),
+          .sum(fin_ac_next[k])
+      );
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (i16_take) begin
@@ -297,19 +384,23 @@ module tq_cost_i16 (
       i16_dc_bits[rate_tag[TQ_ITAG_SLOT]] <= rate_bits;
     end
     if (i16_p2_start) begin
-      fin_buf[pass_slot] <= i16_buf[pass_slot];
+      fin_buf[pass_slot]       <= i16_buf[pass_slot];
       fin_mode[2*pass_slot+:2] <= i16_mode[pass_slot];
+      fin_ssd[pass_slot]       <= {SSD_W{1'b0}};
+      fin_ac_bits[pass_slot]   <= {AC_SUM_W{1'b0}};
+    end
+    // The counts are copied a cycle after the pass-2 start, to keep the issue
+    // logic off their enables. The slot's counts hold through its second pass.
+    if (fin_copy) begin
       for (b = 0; b < BLOCKS; b = b + 1) begin
-        fin_tc[pass_slot][b] <= i16_tc[pass_slot][b];
+        fin_tc[fin_copy_slot][b] <= i16_tc[fin_copy_slot][b];
       end
-      fin_ssd[pass_slot]     <= {SSD_W{1'b0}};
-      fin_ac_bits[pass_slot] <= {AC_SUM_W{1'b0}};
     end
     if (ssd_valid && ssd_tag[TQ_ITAG_I16]) begin
-      fin_ssd[ssd_tag[TQ_ITAG_SLOT]] <= fin_ssd[ssd_tag[TQ_ITAG_SLOT]] + ssd_sum;
+      fin_ssd[ssd_tag[TQ_ITAG_SLOT]] <= fin_ssd_next[ssd_tag[TQ_ITAG_SLOT]];
     end
     if (ac_valid_p3) begin
-      fin_ac_bits[ac_slot_p3] <= fin_ac_bits[ac_slot_p3] + {4'd0, ac_bits_p3};
+      fin_ac_bits[ac_slot_p3] <= fin_ac_next[ac_slot_p3];
     end
   end
 
@@ -333,6 +424,43 @@ module tq_cost_i16 (
   reg [NZ_W-1:0] best16_tc[0:BLOCKS-1];
 
   wire final_better_p4 = !best16_have || (final_cost_p4 < best16_cost);
+
+  // Rate of each slot's finishing mode: DC bits, AC bits and mode bits. The
+  // slot is chosen after the adders, to keep its fan-out off the sum.
+  localparam integer RATE_SUM_W = AC_SUM_W + 1;
+  localparam integer RATE_SUM_LEVELS = 5;
+  wire [RATE_SUM_W-1:0] rate_sum[0:1];
+
+  generate
+    for (k = 0; k < 2; k = k + 1) begin : g_rate_add
+      wire [3*RATE_SUM_W-1:0] rows = {
+        {{(RATE_SUM_W - RATE_W) {1'b0}}, mb_i16_bits},
+        {1'b0, fin_ac_bits[k]},
+        {{(RATE_SUM_W - RATE_W) {1'b0}}, i16_dc_bits[k]}
+      };
+      wire [RATE_SUM_W-1:0] part_sum;
+      wire [RATE_SUM_W-1:0] part_carry;
+
+      tq_csa_tree #(
+          .ROWS  (3),
+          .WIDTH (RATE_SUM_W),
+          .LEVELS(1)
+      ) u_rate_csa (
+          .rows (rows),
+          .sum  (part_sum),
+          .carry(part_carry)
+      );
+
+      tq_add_prefix #(
+          .WIDTH (RATE_SUM_W),
+          .LEVELS(RATE_SUM_LEVELS)
+      ) u_rate_add (
+          .a  (part_sum),
+          .b  (part_carry),
+          .sum(rate_sum[k])
+      );
+    end
+  endgenerate
 
   // Lambda-rate product in carry-save form, one row per rate bit. Its carry
   // chain is the J adder of the next stage.
@@ -421,8 +549,7 @@ module tq_cost_i16 (
 
   always @(posedge clk) begin
     final_slot_p1 <= final_slot;
-    rate_sum_p1 <= {5'd0, i16_dc_bits[final_slot]} + {1'b0, fin_ac_bits[final_slot]} +
-        {5'd0, mb_i16_bits};
+    rate_sum_p1 <= rate_sum[final_slot];
     final_slot_p2 <= final_slot_p1;
     rate_p2 <= (rate_sum_p1 > {5'd0, RATE_MAX}) ? RATE_MAX : rate_sum_p1[RATE_W-1:0];
     if (final_valid_p1) lambda_p2 <= ws_lambda;
@@ -469,7 +596,7 @@ module tq_cost_i16 (
 
   // Low product bits fall to the shift, and pass indices stay below 4
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = ^{j_total_p3[TQ_LR_SHIFT-1:0], pass_p1_index[2], pass_p2_index[2]};
+  wire unused_ok = ^{j_total_p3[TQ_LR_SHIFT-1:0], next_p1_index[2], next_p2_index[2]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -58,6 +58,7 @@ module tq_cost_i4 (
     output wire [  3:0] i4_raster,
     output reg  [255:0] best4_lev,
     output reg  [127:0] best4_rec,
+    output wire         best4_take,
     output reg  [  2:0] i4_buf,
     output reg          i4_finished,
     output reg          i4_cut,
@@ -355,6 +356,16 @@ module tq_cost_i4 (
     end
   end
 
+  // The SSD's mode is decoded as the reconstruction enters the two SSD stages
+  // and follows them, to keep the decode off the J adder
+  reg [I4_MODES-1:0] rec_mode_hot;
+  reg [I4_MODES-1:0] ssd_mode_hot;
+
+  always @(posedge clk) begin
+    rec_mode_hot <= {{(I4_MODES - 1) {1'b0}}, 1'b1} << rec_mode;
+    ssd_mode_hot <= rec_mode_hot;
+  end
+
   // Array reads by mode. A 4-bit mode can name entries past the ninth, so each read
   // is a select over the nine entries that gives zero past them.
   reg     [COST_W-1:0] ssd_mode_lr;
@@ -369,7 +380,7 @@ module tq_cost_i4 (
     j_mode_rec  = 128'd0;
     j_mode_tc   = {NZ_W{1'b0}};
     for (m = 0; m < I4_MODES; m = m + 1) begin
-      if (ssd_mode == m[3:0]) ssd_mode_lr = mode_lr[m];
+      ssd_mode_lr = ssd_mode_lr | ({COST_W{ssd_mode_hot[m]}} & mode_lr[m]);
       if (j_mode == m[3:0]) begin
         j_mode_lev = mode_lev[m];
         j_mode_rec = mode_rec[m];
@@ -378,10 +389,28 @@ module tq_cost_i4 (
     end
   end
 
+  // Saturating cost adds are written out as prefix adders one bit wider, whose
+  // top bit is the overflow
+  localparam integer SAT_W = COST_W + 1;
+  localparam integer SAT_LEVELS = 6;
+
+  // The SSD stays below 2^26 and the stored product below 2^28, so J never
+  // saturates
+  wire [SAT_W-1:0] j_total;
+
+  tq_add_prefix #(
+      .WIDTH (SAT_W),
+      .LEVELS(SAT_LEVELS)
+  ) u_j_add (
+      .a  ({{(SAT_W - SSD_W) {1'b0}}, ssd_sum}),
+      .b  ({1'b0, ssd_mode_lr}),
+      .sum(j_total)
+  );
+
   always @(posedge clk) begin
     j_last <= ssd_tag[TQ_ITAG_LAST];
     j_mode <= ssd_mode;
-    j_cost <= cost_add({{(COST_W - SSD_W) {1'b0}}, ssd_sum}, ssd_mode_lr);
+    j_cost <= j_total[COST_W-1:0];
   end
 
   // Modes arrive in ascending order, so only a strictly lower cost replaces the best and
@@ -391,6 +420,8 @@ module tq_cost_i4 (
   reg  [COST_W-1:0] i4_sum;
 
   wire              j_better = !best4_have || (j_cost < best4_cost);
+
+  assign best4_take = j_valid && j_better;
 
   assign i4_commit_now = commit_pending;
 
@@ -406,7 +437,7 @@ module tq_cost_i4 (
   end
 
   always @(posedge clk) begin
-    if (j_valid && j_better) begin
+    if (best4_take) begin
       best4_cost <= j_cost;
       best4_mode <= j_mode;
       best4_lev  <= j_mode_lev;
@@ -422,6 +453,37 @@ module tq_cost_i4 (
   wire commit_is_mpm = (best4_mode == blk_mpm);
   wire [3:0] commit_rem = (best4_mode > blk_mpm) ? best4_mode - 4'd1 : best4_mode;
 
+  wire [SAT_W-1:0] sum_total;
+  wire [SAT_W-1:0] cost_total;
+  reg [SAT_W-1:0] i4_cost_sum;
+
+  tq_add_prefix #(
+      .WIDTH (SAT_W),
+      .LEVELS(SAT_LEVELS)
+  ) u_sum_add (
+      .a  ({1'b0, i4_sum}),
+      .b  ({1'b0, j_cost}),
+      .sum(sum_total)
+  );
+
+  // The running sum with each new best J is formed as that J is taken, so the
+  // commit only copies it. i4_sum holds still from a block's first J to its
+  // commit.
+  reg [COST_W-1:0] i4_sum_next;
+
+  always @(posedge clk) begin
+    if (best4_take) i4_sum_next <= sum_total[COST_W] ? COST_MAX : sum_total[COST_W-1:0];
+  end
+
+  tq_add_prefix #(
+      .WIDTH (SAT_W),
+      .LEVELS(SAT_LEVELS)
+  ) u_cost_add (
+      .a  ({1'b0, i4_sum}),
+      .b  ({1'b0, lr_mb_i4}),
+      .sum(cost_total)
+  );
+
   always @(posedge clk) begin
     if (mb_setup) begin
       i4_sum <= {COST_W{1'b0}};
@@ -430,10 +492,13 @@ module tq_cost_i4 (
       i4_mode[i4_raster]     <= best4_mode;
       i4_mpm_flag[i4_raster] <= commit_is_mpm;
       i4_rem[i4_raster]      <= commit_is_mpm ? 3'd0 : commit_rem[2:0];
-      i4_sum                 <= cost_add(i4_sum, best4_cost);
+      i4_sum                 <= i4_sum_next;
     end
+    // The MB decision reads the cost two cycles or more after the chain
+    // finishes, so the sum and its saturation take a cycle each
     if (i4_finished) begin
-      i4_cost <= cost_add(i4_sum, lr_mb_i4);
+      i4_cost_sum <= cost_total;
+      i4_cost     <= i4_cost_sum[COST_W] ? COST_MAX : i4_cost_sum[COST_W-1:0];
     end
   end
 
@@ -447,7 +512,23 @@ module tq_cost_i4 (
   reg  [COST_W-1:0] early_limit;
   reg               early_always;
   reg               early_never;
-  wire [  COST_W:0] early_diff = {1'b0, best16_cost} - {1'b0, lr_mb_i4};
+  wire [ SAT_W-1:0] early_diff;
+
+  // The difference is the sum with the complement, its carry-in taken by an
+  // extra low bit that is one in both operands
+  localparam integer DIFF_W = SAT_W + 1;
+  wire [DIFF_W-1:0] early_total;
+
+  tq_add_prefix #(
+      .WIDTH (DIFF_W),
+      .LEVELS(SAT_LEVELS)
+  ) u_early_sub (
+      .a  ({1'b0, best16_cost, 1'b1}),
+      .b  ({1'b1, ~lr_mb_i4, 1'b1}),
+      .sum(early_total)
+  );
+
+  assign early_diff = early_total[DIFF_W-1:1];
 
   always @(posedge clk) begin
     early_limit  <= early_diff[COST_W-1:0];
@@ -483,7 +564,9 @@ module tq_cost_i4 (
 
   // Only the I4 mode-bit fields are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = ^{mb_lr_full[TQ_LR_SHIFT-1:0], commit_rem[3], sel_blk[3], ws_modebits0[31:16]};
+  wire unused_ok = ^{
+    mb_lr_full[TQ_LR_SHIFT-1:0], commit_rem[3], sel_blk[3], ws_modebits0[31:16], early_total[0], j_total[COST_W]
+  };
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -34,6 +34,11 @@ module tq_cost_prune (
     input  wire [  3:0] commit_raster,
     input  wire [  3:0] commit_mode,
     input  wire [127:0] commit_rec,
+    input  wire         cand_valid,
+    input  wire [  3:0] cand_mode,
+    input  wire [127:0] cand_rec,
+    input  wire         winner_take,
+    input  wire [  3:0] winner_mode,
     input  wire [ 63:0] chain_modes,
     output reg          list_valid,
     output reg  [  8:0] list_mask
@@ -174,9 +179,9 @@ module tq_cost_prune (
     commit_rec[3*PIX_W+:PIX_W]
   };
 
-  // Only the bottom row and the right column of a winner are referenced
+  // Only the bottom row and the right column of a reconstruction are referenced
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = ^commit_rec;
+  wire unused_ok = ^{commit_rec, cand_rec};
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -276,20 +281,128 @@ module tq_cost_prune (
   end
 
   // ===========================================================================
-  // Stage F1: winner terms, in the cycle of the decision
+  // Stage P3: the terms of S with and without the left column
   // ===========================================================================
-  wire use_winner = commit && p1_bypass;
-  wire [PIX_W-1:0] left_sample = use_winner ? commit_right[0+:PIX_W] : p1_left_col[0+:PIX_W];
-  wire [SIDE_W-1:0] sv_now = use_winner ? side_sum(commit_right) : p2_sv;
-  wire [DIFF_W-1:0] corner_left_now = use_winner ? abs_diff(
-      p1_corner_px, left_sample
-  ) : p2_corner_left;
   wire have_all = p1_left && p1_top && p1_corner;
 
-  wire [SUM_W-1:0] s_top = p1_top ? {1'b0, p2_sh} : {SUM_W{1'b0}};
-  wire [SUM_W-1:0] s_left = p1_left ? {1'b0, sv_now} : {SUM_W{1'b0}};
-  wire [SUM_W-1:0] s_corner = have_all ?
-      ({3'd0, p2_corner_top} + {3'd0, corner_left_now}) : {SUM_W{1'b0}};
+  reg [SUM_W-1:0] p3_base;
+  reg [SUM_W-1:0] p3_left;
+  reg p3_all;
+
+  always @(posedge clk) begin
+    p3_base <= (p1_top ? {1'b0, p2_sh} : {SUM_W{1'b0}}) +
+        (have_all ? {3'd0, p2_corner_top} : {SUM_W{1'b0}});
+    p3_left <= (p1_left ? {1'b0, p2_sv} : {SUM_W{1'b0}}) +
+        (have_all ? {3'd0, p2_corner_left} : {SUM_W{1'b0}});
+    p3_all <= have_all;
+  end
+
+  // ===========================================================================
+  // Stage F1: winner terms, in the cycle of the decision
+  // ===========================================================================
+  // The left-column terms of every I4 candidate are formed as its
+  // reconstruction arrives, and those of each mode that becomes the best of
+  // its block are kept, a cycle or more before the commit. p1_corner_px holds
+  // the next block's corner by then, because list_blk moved to that block at
+  // the first issue of this one.
+  wire [ROW_W-1:0] cand_right = {
+    cand_rec[15*PIX_W+:PIX_W],
+    cand_rec[11*PIX_W+:PIX_W],
+    cand_rec[7*PIX_W+:PIX_W],
+    cand_rec[3*PIX_W+:PIX_W]
+  };
+
+  // The differences and their sum take a stage each, since the best mode
+  // is taken three cycles after its reconstruction.
+  reg cand_valid_q;
+  reg [3:0] cand_mode_q;
+  reg [3*DIFF_W-1:0] cand_diffs_q;
+  reg [DIFF_W-1:0] cand_corner_q;
+  reg [SIDE_W-1:0] mode_sv[0:I4_MODES-1];
+  reg [DIFF_W-1:0] mode_corner[0:I4_MODES-1];
+  reg [SIDE_W-1:0] pick_sv;
+  reg [DIFF_W-1:0] pick_corner;
+  reg [SIDE_W-1:0] winner_sv;
+  reg [DIFF_W-1:0] winner_corner;
+  integer m;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_valid_q <= 1'b0;
+    end else begin
+      cand_valid_q <= cand_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    cand_mode_q <= cand_mode;
+    cand_diffs_q <= {
+      abs_diff(cand_right[2*PIX_W+:PIX_W], cand_right[3*PIX_W+:PIX_W]),
+      abs_diff(cand_right[PIX_W+:PIX_W], cand_right[2*PIX_W+:PIX_W]),
+      abs_diff(cand_right[0+:PIX_W], cand_right[PIX_W+:PIX_W])
+    };
+    cand_corner_q <= abs_diff(p1_corner_px, cand_right[0+:PIX_W]);
+    for (m = 0; m < I4_MODES; m = m + 1) begin
+      if (cand_valid_q && cand_mode_q == m[3:0]) begin
+        mode_sv[m] <= {2'd0, cand_diffs_q[0+:DIFF_W]} + {2'd0, cand_diffs_q[DIFF_W+:DIFF_W]} +
+            {2'd0, cand_diffs_q[2*DIFF_W+:DIFF_W]};
+        mode_corner[m] <= cand_corner_q;
+      end
+    end
+  end
+
+  always @(*) begin
+    pick_sv     = {SIDE_W{1'b0}};
+    pick_corner = {DIFF_W{1'b0}};
+    for (m = 0; m < I4_MODES; m = m + 1) begin
+      pick_sv     = pick_sv | ({SIDE_W{winner_mode == m[3:0]}} & mode_sv[m]);
+      pick_corner = pick_corner | ({DIFF_W{winner_mode == m[3:0]}} & mode_corner[m]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (winner_take) begin
+      winner_sv     <= pick_sv;
+      winner_corner <= pick_corner;
+    end
+  end
+
+  // An odd block has its left neighbor inside the MB, so only the winner's
+  // corner term is gated by availability. Its list is requested only by the
+  // commit of the block before it, so the bypass alone selects the winner and
+  // the commit's fan-out stays off S.
+  wire use_winner = p1_bypass;
+  wire [SIDE_W-1:0] sv_now = use_winner ? winner_sv : p2_sv;
+
+  localparam integer S_ADD_LEVELS = 4;
+
+  wire [3*SUM_W-1:0] s_rows = {
+    p3_base,
+    use_winner ? {1'b0, winner_sv} : p3_left,
+    (use_winner && p3_all) ? {3'd0, winner_corner} : {SUM_W{1'b0}}
+  };
+  wire [SUM_W-1:0] s_part_sum;
+  wire [SUM_W-1:0] s_part_carry;
+  wire [SUM_W-1:0] s_total;
+
+  tq_csa_tree #(
+      .ROWS  (3),
+      .WIDTH (SUM_W),
+      .LEVELS(1)
+  ) u_s_csa (
+      .rows (s_rows),
+      .sum  (s_part_sum),
+      .carry(s_part_carry)
+  );
+
+  tq_add_prefix #(
+      .WIDTH (SUM_W),
+      .LEVELS(S_ADD_LEVELS)
+  ) u_s_add (
+      .a  (s_part_sum),
+      .b  (s_part_carry),
+      .sum(s_total)
+  );
 
   // Most probable mode, with DC standing in for an unavailable one
   // (p1_ma and p1_mb already read DC for a neighbor MB that is not I_NxN)
@@ -322,7 +435,7 @@ module tq_cost_prune (
   end
 
   always @(posedge clk) begin
-    f1_s <= s_top + s_left + s_corner;
+    f1_s <= s_total;
     f1_sv <= sv_now;
     f1_mad_any <= p1_left || p1_top;
     f1_mad_limit <= have_all ? mad_limit8 : (p1_left && p1_top) ? mad_limit6 : mad_limit3;
