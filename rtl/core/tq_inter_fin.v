@@ -77,6 +77,10 @@ module tq_inter_fin (
   localparam integer J_LEVELS = 6;
   localparam integer RATE_LEVELS = 5;
 
+  // Unsaturated job rate: rest and DC bits below 2^16 each, mode bits below
+  // 2^8, MVD bits below 2^10 and six step sums below 2^10 each.
+  localparam integer RATE_ACC_W = TQ_RATE_BITS + 2;
+
   // one-hot steps: luma rows 0 to 3, then Cb and Cr
   localparam integer STEPS = 6;
   localparam integer STEP_CB = 4;
@@ -166,6 +170,7 @@ module tq_inter_fin (
   // ---------------------------------------------------------------------------
   reg [FIN_ST_W-1:0] fin_st;
   reg [TQ_RATE_BITS-1:0] fin_rate_p2;
+  reg [RATE_ACC_W-1:0] fin_rate_acc;
   reg [TQ_LAMBDA_BITS-1:0] fin_lambda;
   reg [TQ_SSD_BITS-1:0] fin_ssd;
 
@@ -593,14 +598,15 @@ module tq_inter_fin (
   end
 
   // rate, lambda-rate and J
-  wire [TQ_RATE_BITS:0] step_rate;
+  wire [RATE_ACC_W-1:0] step_rate;
+  wire step_rate_over = |step_rate[RATE_ACC_W-1:TQ_RATE_BITS];
 
   tq_add_prefix #(
-      .WIDTH (TQ_RATE_BITS + 1),
+      .WIDTH (RATE_ACC_W),
       .LEVELS(RATE_LEVELS)
   ) u_rate_add (
-      .a  ({1'b0, fin_rate_p2}),
-      .b  ({1'b0, rate_addend_p3}),
+      .a  (fin_rate_acc),
+      .b  ({{(RATE_ACC_W - TQ_RATE_BITS) {1'b0}}, rate_addend_p3}),
       .sum(step_rate)
   );
 
@@ -609,11 +615,17 @@ module tq_inter_fin (
 
     // The job's SSD is copied once, so the J stage does not start at the
     // context select.
+    // The rate loop adds without saturation and is read only by its own adder.
+    // The multiplier operand takes the saturated sum beside it, so neither the
+    // clamp nor the product's fan-out sits in the loop. With non-negative
+    // addends one clamp of the sum equals a clamp after every add.
     if (fin_st == FIN_INIT) begin
-      fin_ssd     <= job_ssd;
-      fin_rate_p2 <= job_rest;
+      fin_ssd      <= job_ssd;
+      fin_rate_acc <= {{(RATE_ACC_W - TQ_RATE_BITS) {1'b0}}, job_rest};
+      fin_rate_p2  <= job_rest;
     end else if (rate_step) begin
-      fin_rate_p2 <= step_rate[TQ_RATE_BITS] ? {TQ_RATE_BITS{1'b1}} : step_rate[TQ_RATE_BITS-1:0];
+      fin_rate_acc <= step_rate;
+      fin_rate_p2  <= step_rate_over ? {TQ_RATE_BITS{1'b1}} : step_rate[TQ_RATE_BITS-1:0];
     end
     if (token_valid_p2) begin
       rate_addend_p3 <= {{(TQ_RATE_BITS - 10) {1'b0}}, step_sum};
