@@ -212,10 +212,17 @@ module tq_inter_fin_chk (
     input logic        p_below_p2,
     input logic        c_best_v,
     input logic [31:0] inter_c_cost,
-    input logic        c_below_p2
+    input logic        c_below_p2,
+    input logic        rate_init,
+    input logic        rate_step,
+    input logic [17:0] fin_rate_acc,
+    input logic [17:0] step_rate,
+    input logic [15:0] fin_rate_p2
 );
 
+  localparam logic [3:0] FIN_INIT = 4'd1;
   localparam logic [3:0] FIN_TOKEN = 4'd2;
+  localparam logic [3:0] FIN_MUL = 4'd6;
 
   logic step_ok;
   assign step_ok = $onehot0(fin_step) && ((fin_st != FIN_TOKEN) || $onehot(fin_step));
@@ -235,6 +242,41 @@ module tq_inter_fin_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       fin_release && c_best_v |-> c_below_p2 == (fin_j_p2 < inter_c_cost))
   else $error("early chroma compare differs from J %0d against %0d", fin_j_p2, inter_c_cost);
+
+  // rate strobes registered a cycle ahead of the states they stand for
+  a_rate_init :
+  assert property (@(posedge clk) disable iff (!rst_n) rate_init == (fin_st == FIN_INIT))
+  else $error("rate load strobe %b in finalize state %0d", rate_init, fin_st);
+
+  // adds: the mode bits one cycle after INIT, the DC bits two, each step sum
+  // three cycles after its TOKEN cycle
+  logic [1:0] init_hist;
+  logic [2:0] token_hist;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_hist  <= 2'b00;
+      token_hist <= 3'b000;
+    end else begin
+      init_hist  <= {init_hist[0], fin_st == FIN_INIT};
+      token_hist <= {token_hist[1:0], fin_st == FIN_TOKEN};
+    end
+  end
+
+  a_rate_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rate_step == (token_hist[2] || init_hist[0] || init_hist[1]))
+  else $error("rate add strobe %b out of step with the token pipeline", rate_step);
+
+  // the unclamped rate never wraps, and the multiplier reads its clamp
+  a_rate_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) rate_step |-> step_rate >= fin_rate_acc)
+  else $error("job rate wrapped: %0d after %0d", step_rate, fin_rate_acc);
+
+  a_rate_clamp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fin_st == FIN_MUL |-> fin_rate_p2 == ((fin_rate_acc > 18'd65535) ? 16'hffff :
+      fin_rate_acc[15:0]))
+  else $error("rate operand %0d is not the clamp of %0d", fin_rate_p2, fin_rate_acc);
 
 endmodule
 

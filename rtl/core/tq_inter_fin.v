@@ -308,20 +308,25 @@ module tq_inter_fin (
   // step sum
   wire [9:0] step_sum = ({2'b00, step_bits_p2[0]} + {2'b00, step_bits_p2[1]}) +
       ({2'b00, step_bits_p2[2]} + {2'b00, step_bits_p2[3]});
-  reg token_valid_p3;
 
   // mode and MVD bits, added once while the token pipeline fills
   wire [7:0] mode_bits = fin_inter ? ws_modebits2[8*fin_shape+:8] : ws_modebits1[8*fin_idx+:8];
   wire [TQ_RATE_BITS-1:0] mvd_rate = fin_inter ?
       {{(TQ_RATE_BITS - MVD_BITS_W) {1'b0}}, job_mvd_bits} : {TQ_RATE_BITS{1'b0}};
 
-  // Every addend is non-negative, so adding the terms one at a time with saturation
-  // gives the same rate as any other order. The addend is picked ahead of its flop,
+  // Every addend is non-negative, so one clamp of the sum gives the same rate as
+  // a clamp after every add, in any order. The addend is picked ahead of its flop,
   // so the rate adder starts at flops: the mode and MVD bits in the first TOKEN
   // cycle, the chroma DC bits in the second, then the step sums.
   reg [TQ_RATE_BITS-1:0] rate_addend_p3;
-  reg dcr_step;
-  wire rate_step = token_valid_p3 || (fin_st == FIN_TOKEN && fin_step_first) || dcr_step;
+
+  // Load and add strobes of the rate registers, registered a cycle early so
+  // the state decode stays off the clamp and the load mux.
+  reg rate_init;
+  reg rate_step;
+  wire rate_init_next = (fin_st == FIN_IDLE) && job_ready;
+  wire rate_step_next = token_valid_p2 || (fin_st == FIN_INIT) ||
+      (fin_st == FIN_TOKEN && fin_step_first);
 
   // Lambda-rate product in carry-save form, one row per rate bit. Its carry
   // chain is the J adder of the next state.
@@ -531,9 +536,9 @@ module tq_inter_fin (
       fin_step       <= {STEPS{1'b0}};
       token_valid_p1 <= 1'b0;
       token_valid_p2 <= 1'b0;
-      token_valid_p3 <= 1'b0;
       fin_step_first <= 1'b0;
-      dcr_step       <= 1'b0;
+      rate_init      <= 1'b0;
+      rate_step      <= 1'b0;
       fin_ctx        <= 1'b0;
       inter_lfree    <= {POOL_BUFS{1'b0}};
       inter_cfree    <= {POOL_BUFS{1'b0}};
@@ -546,9 +551,9 @@ module tq_inter_fin (
 
       token_valid_p1 <= (fin_st == FIN_TOKEN);
       token_valid_p2 <= token_valid_p1;
-      token_valid_p3 <= token_valid_p2;
       fin_step_first <= (fin_st == FIN_INIT);
-      dcr_step       <= (fin_st == FIN_TOKEN) && fin_step_first;
+      rate_init      <= rate_init_next;
+      rate_step      <= rate_step_next;
 
       case (fin_st)
         FIN_IDLE: begin
@@ -614,12 +619,10 @@ module tq_inter_fin (
     if (fin_st == FIN_RATE) fin_lambda <= ws_lambda;
 
     // The job's SSD is copied once, so the J stage does not start at the
-    // context select.
-    // The rate loop adds without saturation and is read only by its own adder.
-    // The multiplier operand takes the saturated sum beside it, so neither the
-    // clamp nor the product's fan-out sits in the loop. With non-negative
-    // addends one clamp of the sum equals a clamp after every add.
-    if (fin_st == FIN_INIT) begin
+    // context select. Only its own adder reads the unclamped rate, and the
+    // multiplier operand takes the clamped sum beside it, which keeps the clamp
+    // and the product's fan-out out of the loop.
+    if (rate_init) begin
       fin_ssd      <= job_ssd;
       fin_rate_acc <= {{(RATE_ACC_W - TQ_RATE_BITS) {1'b0}}, job_rest};
       fin_rate_p2  <= job_rest;
