@@ -77,6 +77,10 @@ module tq_inter_fin (
   localparam integer J_LEVELS = 6;
   localparam integer RATE_LEVELS = 5;
 
+  // Unsaturated job rate: rest and DC bits below 2^16 each, mode bits below
+  // 2^8, MVD bits below 2^10 and six step sums below 2^10 each.
+  localparam integer RATE_ACC_W = TQ_RATE_BITS + 2;
+
   // one-hot steps: luma rows 0 to 3, then Cb and Cr
   localparam integer STEPS = 6;
   localparam integer STEP_CB = 4;
@@ -166,6 +170,7 @@ module tq_inter_fin (
   // ---------------------------------------------------------------------------
   reg [FIN_ST_W-1:0] fin_st;
   reg [TQ_RATE_BITS-1:0] fin_rate_p2;
+  reg [RATE_ACC_W-1:0] fin_rate_acc;
   reg [TQ_LAMBDA_BITS-1:0] fin_lambda;
   reg [TQ_SSD_BITS-1:0] fin_ssd;
 
@@ -303,20 +308,25 @@ module tq_inter_fin (
   // step sum
   wire [9:0] step_sum = ({2'b00, step_bits_p2[0]} + {2'b00, step_bits_p2[1]}) +
       ({2'b00, step_bits_p2[2]} + {2'b00, step_bits_p2[3]});
-  reg token_valid_p3;
 
   // mode and MVD bits, added once while the token pipeline fills
   wire [7:0] mode_bits = fin_inter ? ws_modebits2[8*fin_shape+:8] : ws_modebits1[8*fin_idx+:8];
   wire [TQ_RATE_BITS-1:0] mvd_rate = fin_inter ?
       {{(TQ_RATE_BITS - MVD_BITS_W) {1'b0}}, job_mvd_bits} : {TQ_RATE_BITS{1'b0}};
 
-  // Every addend is non-negative, so adding the terms one at a time with saturation
-  // gives the same rate as any other order. The addend is picked ahead of its flop,
+  // Every addend is non-negative, so one clamp of the sum gives the same rate as
+  // a clamp after every add, in any order. The addend is picked ahead of its flop,
   // so the rate adder starts at flops: the mode and MVD bits in the first TOKEN
   // cycle, the chroma DC bits in the second, then the step sums.
   reg [TQ_RATE_BITS-1:0] rate_addend_p3;
-  reg dcr_step;
-  wire rate_step = token_valid_p3 || (fin_st == FIN_TOKEN && fin_step_first) || dcr_step;
+
+  // Load and add strobes of the rate registers, registered a cycle early so
+  // the state decode stays off the clamp and the load mux.
+  reg rate_init;
+  reg rate_step;
+  wire rate_init_next = (fin_st == FIN_IDLE) && job_ready;
+  wire rate_step_next = token_valid_p2 || (fin_st == FIN_INIT) ||
+      (fin_st == FIN_TOKEN && fin_step_first);
 
   // Lambda-rate product in carry-save form, one row per rate bit. Its carry
   // chain is the J adder of the next state.
@@ -526,9 +536,9 @@ module tq_inter_fin (
       fin_step       <= {STEPS{1'b0}};
       token_valid_p1 <= 1'b0;
       token_valid_p2 <= 1'b0;
-      token_valid_p3 <= 1'b0;
       fin_step_first <= 1'b0;
-      dcr_step       <= 1'b0;
+      rate_init      <= 1'b0;
+      rate_step      <= 1'b0;
       fin_ctx        <= 1'b0;
       inter_lfree    <= {POOL_BUFS{1'b0}};
       inter_cfree    <= {POOL_BUFS{1'b0}};
@@ -541,9 +551,9 @@ module tq_inter_fin (
 
       token_valid_p1 <= (fin_st == FIN_TOKEN);
       token_valid_p2 <= token_valid_p1;
-      token_valid_p3 <= token_valid_p2;
       fin_step_first <= (fin_st == FIN_INIT);
-      dcr_step       <= (fin_st == FIN_TOKEN) && fin_step_first;
+      rate_init      <= rate_init_next;
+      rate_step      <= rate_step_next;
 
       case (fin_st)
         FIN_IDLE: begin
@@ -593,14 +603,15 @@ module tq_inter_fin (
   end
 
   // rate, lambda-rate and J
-  wire [TQ_RATE_BITS:0] step_rate;
+  wire [RATE_ACC_W-1:0] step_rate;
+  wire step_rate_over = |step_rate[RATE_ACC_W-1:TQ_RATE_BITS];
 
   tq_add_prefix #(
-      .WIDTH (TQ_RATE_BITS + 1),
+      .WIDTH (RATE_ACC_W),
       .LEVELS(RATE_LEVELS)
   ) u_rate_add (
-      .a  ({1'b0, fin_rate_p2}),
-      .b  ({1'b0, rate_addend_p3}),
+      .a  (fin_rate_acc),
+      .b  ({{(RATE_ACC_W - TQ_RATE_BITS) {1'b0}}, rate_addend_p3}),
       .sum(step_rate)
   );
 
@@ -608,12 +619,16 @@ module tq_inter_fin (
     if (fin_st == FIN_RATE) fin_lambda <= ws_lambda;
 
     // The job's SSD is copied once, so the J stage does not start at the
-    // context select.
-    if (fin_st == FIN_INIT) begin
-      fin_ssd     <= job_ssd;
-      fin_rate_p2 <= job_rest;
+    // context select. Only its own adder reads the unclamped rate, and the
+    // multiplier operand takes the clamped sum beside it, which keeps the clamp
+    // and the product's fan-out out of the loop.
+    if (rate_init) begin
+      fin_ssd      <= job_ssd;
+      fin_rate_acc <= {{(RATE_ACC_W - TQ_RATE_BITS) {1'b0}}, job_rest};
+      fin_rate_p2  <= job_rest;
     end else if (rate_step) begin
-      fin_rate_p2 <= step_rate[TQ_RATE_BITS] ? {TQ_RATE_BITS{1'b1}} : step_rate[TQ_RATE_BITS-1:0];
+      fin_rate_acc <= step_rate;
+      fin_rate_p2  <= step_rate_over ? {TQ_RATE_BITS{1'b1}} : step_rate[TQ_RATE_BITS-1:0];
     end
     if (token_valid_p2) begin
       rate_addend_p3 <= {{(TQ_RATE_BITS - 10) {1'b0}}, step_sum};
