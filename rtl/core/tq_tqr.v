@@ -144,6 +144,7 @@ module tq_tqr (
   wire pass2_p1 = ctl_p1[C_PASS2];
   wire two_pass_p1 = ctl_p1[C_LUMA] || ctl_p1[C_CHROMA];
   wire pass2_p6 = ctl_p6[C_PASS2];
+  wire two_pass_p2 = ctl_p2[C_LUMA] || ctl_p2[C_CHROMA];
   wire two_pass_p3 = ctl_p3[C_LUMA] || ctl_p3[C_CHROMA];
   wire two_pass_p6 = ctl_p6[C_LUMA] || ctl_p6[C_CHROMA];
 
@@ -215,6 +216,9 @@ module tq_tqr (
       .pred_rd_blk  (in_blk),
       .pred_rd_data (stored_pred),
       .col_next_slot(ctl_p2[C_SLOT]),
+      .col_next_en  (valid_p2 && !ctl_p2[C_PASS2] && two_pass_p2),
+      .col_next_blk (ctl_p2[C_BLK+:4]),
+      .col_lead_slot(ctl_p1[C_SLOT]),
       .col_en       (valid_p3 && !ctl_p3[C_PASS2] && two_pass_p3),
       .col_chroma   (ctl_p3[C_CHROMA]),
       .col_slot     (ctl_p3[C_SLOT]),

@@ -13,6 +13,9 @@ module tq_tqr_store (
     pred_rd_blk,
     pred_rd_data,
     col_next_slot,
+    col_next_en,
+    col_next_blk,
+    col_lead_slot,
     col_en,
     col_chroma,
     col_slot,
@@ -54,6 +57,9 @@ module tq_tqr_store (
 
   // DC collectors
   input wire col_next_slot;
+  input wire col_next_en;
+  input wire [3:0] col_next_blk;
+  input wire col_lead_slot;
   input wire col_en;
   input wire col_chroma;
   input wire col_slot;
@@ -118,11 +124,36 @@ module tq_tqr_store (
   // ---------------------------------------------------------------------------
   // Collector values
   // ---------------------------------------------------------------------------
+  // The write enables, the bypass hits and the lane select of a block are
+  // decoded in the cycle before it collects, from the next block's fields.
+  // This keeps the stage-3 block index off their fan-out.
   reg [DC_W-1:0] col_mem[0:ENTRIES-1];
+  reg [ENTRIES-1:0] col_write_p3;
+  reg [N-1:0] col_hit_p3;
+  reg [N-1:0] col_lane_p3;
+  wire [4:0] next_entry = {col_next_slot, col_next_blk};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_write_p3 <= {ENTRIES{1'b0}};
+      col_hit_p3   <= {N{1'b0}};
+    end else begin
+      col_write_p3 <= col_next_en ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << next_entry) :
+                                    {ENTRIES{1'b0}};
+      col_hit_p3   <= (col_next_en && (col_next_slot == col_lead_slot)) ?
+                      ({{(N - 1) {1'b0}}, 1'b1} << col_next_blk) : {N{1'b0}};
+    end
+  end
 
   always @(posedge clk) begin
-    if (col_en) begin
-      col_mem[{col_slot, col_blk}] <= col_w0;
+    col_lane_p3 <= {{(N - 1) {1'b0}}, 1'b1} << col_next_blk;
+  end
+
+  always @(posedge clk) begin
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      if (col_write_p3[e]) begin
+        col_mem[e] <= col_w0;
+      end
     end
   end
 
@@ -134,13 +165,12 @@ module tq_tqr_store (
   generate
     for (i = 0; i < N; i = i + 1) begin : g_lane
       localparam [3:0] LANE = i;
-      wire write_hit = col_en && (col_slot == col_next_slot) && (col_blk == LANE);
 
       always @(posedge clk) begin
-        lanes_p3[i*DC_W+:DC_W] <= write_hit ? col_w0 : col_mem[{col_next_slot, LANE}];
+        lanes_p3[i*DC_W+:DC_W] <= col_hit_p3[i] ? col_w0 : col_mem[{col_next_slot, LANE}];
       end
 
-      assign col_lanes[i*DC_W+:DC_W] = (col_blk == LANE) ? col_w0 : lanes_p3[i*DC_W+:DC_W];
+      assign col_lanes[i*DC_W+:DC_W] = col_lane_p3[i] ? col_w0 : lanes_p3[i*DC_W+:DC_W];
     end
   endgenerate
 
