@@ -783,7 +783,12 @@ registered difference. tq_cost reads the source block from the buffer in
 issue stage 1 and registers it for the TQR and SATD inputs. The buffer's
 stage-2 slot changes only between MBs, so the early read sees the same MB.
 The second inverse Hadamard pass of the DC path adds its four terms per lane
-in carry-save form and then in one prefix adder, ahead of the luma clip.
+in carry-save form and then in one prefix adder, and the luma clip has a
+stage of its own. The DC path also registers the collected coefficients
+before its first pass, because the completing block's own coefficient reaches
+them through the collector bypass. The two stages delay only the write into
+the DC result store, which pass 2 still reads at least four cycles after the
+write, so ``TQR_DC_LAT`` is unchanged.
 
 Every lambda-rate product has a stage that holds the multiplier alone, as
 the quantizer multiply does. It starts at two flops, the rate and a copy of

@@ -140,6 +140,7 @@ module tq_tqr (
   reg [TAG_W-1:0] tag_p8;
   reg [TAG_W-1:0] tag_p9;
   reg [TAG_W-1:0] tag_p10;
+  reg comp_p3;
 
   wire pass2_p1 = ctl_p1[C_PASS2];
   wire two_pass_p1 = ctl_p1[C_LUMA] || ctl_p1[C_CHROMA];
@@ -178,6 +179,7 @@ module tq_tqr (
     ctl_p1  <= {in_tag, in_pass2, in_luma, in_chroma, in_slot, in_blk, qdiv};
     ctl_p2  <= ctl_p1;
     ctl_p3  <= ctl_p2;
+    comp_p3 <= ctl_p2[C_CHROMA] && ctl_p2[C_BLK+2];
     ctl_p4  <= ctl_p3;
     ctl_p5  <= ctl_p4;
     ctl_p6  <= ctl_p5;
@@ -278,7 +280,7 @@ module tq_tqr (
       .go          (col_full),
       .go_chroma   (ctl_p3[C_CHROMA]),
       .go_slot     (ctl_p3[C_SLOT]),
-      .go_comp     (ctl_p3[C_CHROMA] && ctl_p3[C_BLK+2]),
+      .go_comp     (comp_p3),
       .go_tag      (ctl_p3[C_TAG+:TAG_W]),
       .go_qdiv     (ctl_p3[C_QDIV+:QDIV_W]),
       .go_round    (round_p3),

@@ -41,9 +41,18 @@ module tq_tqr_dc (
   localparam integer ROUND_W = 24;  // 2R << 15
   localparam integer IR_W = 18;  // inverse, first pass
   localparam integer IC_W = 20;  // inverse, second pass
-  localparam integer ICOL_ROWS = 5;  // four terms and the +1s of the negated ones
-  localparam integer ICOL_LEVELS = 3;  // 5 rows to 2
+  localparam integer HROW_ROWS = 5;  // four terms and the +1s of the negated ones
+  localparam integer HROW_LEVELS = 3;  // 5 rows to 2
+  localparam integer HR_ADD_LEVELS = 4;  // covers 15 bits
+  localparam integer HCOL_ROWS = 5;
+  localparam integer HCOL_LEVELS = 3;
+  localparam integer HC_ADD_LEVELS = 5;  // covers 17 bits
+  localparam integer T_ADD_LEVELS = 4;  // covers 16 bits
+  localparam integer ICOL_ROWS = 5;
+  localparam integer ICOL_LEVELS = 3;
   localparam integer ICOL_ADD_LEVELS = 5;  // covers 20 bits
+  localparam integer PAIR_ROWS = 3;  // chroma, two terms and the +1
+  localparam integer PAIR_LEVELS = 1;
   localparam integer G_W = 17;  // luma clipped, chroma |g| <= 65280
   localparam integer P_W = 33;  // rounded g x LS, signed
   localparam integer TOP_W = 21;  // P'[32:12], all equal when P' fits at exponent 9
@@ -55,6 +64,18 @@ module tq_tqr_dc (
   localparam signed [IC_W-1:0] G_MIN = -32768;
   localparam [TQ_LEV_BITS-1:0] DC_MAX = 16'h7FFF;
   localparam [TQ_LEV_BITS-1:0] DC_MIN = 16'h8000;
+
+  // Flipping the sign bit of a word w of n bits gives w + 2^(n-1), so a sum
+  // of flipped words takes 2^(n-1) off for each term, modulo the sum width.
+  localparam [IN_W-1:0] IN_SIGN = 13'h1000;
+  localparam [HR_W-1:0] HR_SIGN = 15'h4000;
+  localparam [IR_W-1:0] IR_SIGN = 18'h20000;
+  localparam [HR_W-1:0] HROW_FLIPS = 15'h4000;  // -4 x 2^12
+  localparam [HR_W-1:0] HR_PAIR_FLIPS = 15'h6000;  // -2 x 2^12
+  localparam [HC_W-1:0] HCOL_FLIPS = 17'h10000;  // -4 x 2^14
+  localparam [T_W-1:0] T_PAIR_FLIPS = 16'h8000;  // -2 x 2^14
+  localparam [IC_W-1:0] ICOL_FLIPS = 20'h80000;  // -4 x 2^17
+  localparam [IC_W-1:0] IC_PAIR_FLIPS = 20'hC0000;  // -2 x 2^17
 
   // control bundle fields
   localparam integer C_QDIV = 0;  // [3:0]
@@ -102,6 +123,8 @@ module tq_tqr_dc (
   reg valid_p10;
   reg valid_p11;
   reg valid_p12;
+  reg valid_p13;
+  reg valid_p14;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,6 +137,8 @@ module tq_tqr_dc (
       valid_p10 <= 1'b0;
       valid_p11 <= 1'b0;
       valid_p12 <= 1'b0;
+      valid_p13 <= 1'b0;
+      valid_p14 <= 1'b0;
     end else begin
       valid_p4  <= go;
       valid_p5  <= valid_p4;
@@ -124,6 +149,8 @@ module tq_tqr_dc (
       valid_p10 <= valid_p9;
       valid_p11 <= valid_p10;
       valid_p12 <= valid_p11;
+      valid_p13 <= valid_p12;
+      valid_p14 <= valid_p13;
     end
   end
 
@@ -136,8 +163,11 @@ module tq_tqr_dc (
   reg [C_W-1:0] ctl_p10;
   reg [C_W-1:0] ctl_p11;
   reg [C_W-1:0] ctl_p12;
+  reg [C_W-1:0] ctl_p13;
+  reg [C_W-1:0] ctl_p14;
   reg [TQ_MF_BITS-1:0] mf0_p4;
   reg [TQ_MF_BITS-1:0] mf0_p5;
+  reg [TQ_MF_BITS-1:0] mf0_p6;
   reg [TQ_LS_BITS-1:0] ls0_p4;
   reg [TQ_LS_BITS-1:0] ls0_p5;
   reg [TQ_LS_BITS-1:0] ls0_p6;
@@ -145,19 +175,23 @@ module tq_tqr_dc (
   reg [TQ_LS_BITS-1:0] ls0_p8;
   reg [TQ_LS_BITS-1:0] ls0_p9;
   reg [TQ_LS_BITS-1:0] ls0_p10;
+  reg [TQ_LS_BITS-1:0] ls0_p11;
+  reg [TQ_LS_BITS-1:0] ls0_p12;
   reg [7:0] round_p4;
-  reg [ROUND_W-1:0] round_term_p5;
+  reg [7:0] round_p5;
+  reg [ROUND_W-1:0] round_term_p6;
 
   wire chroma_p4 = ctl_p4[C_CHROMA];
-  wire [3:0] qdiv_p4 = ctl_p4[C_QDIV+:4];
-  wire chroma_p8 = ctl_p8[C_CHROMA];
+  wire chroma_p5 = ctl_p5[C_CHROMA];
+  wire [3:0] qdiv_p5 = ctl_p5[C_QDIV+:4];
   wire chroma_p9 = ctl_p9[C_CHROMA];
-  wire [3:0] qdiv_p6 = ctl_p6[C_QDIV+:4];
-  wire [3:0] qdiv_p10 = ctl_p10[C_QDIV+:4];
   wire chroma_p10 = ctl_p10[C_CHROMA];
+  wire [3:0] qdiv_p7 = ctl_p7[C_QDIV+:4];
+  wire chroma_p11 = ctl_p11[C_CHROMA];
   wire [3:0] qdiv_p12 = ctl_p12[C_QDIV+:4];
   wire chroma_p12 = ctl_p12[C_CHROMA];
-  wire chroma_p11 = ctl_p11[C_CHROMA];
+  wire [3:0] qdiv_p14 = ctl_p14[C_QDIV+:4];
+  wire chroma_p14 = ctl_p14[C_CHROMA];
 
   always @(posedge clk) begin
     ctl_p4 <= {go_tag, go_slot, go_comp, go_chroma, go_qdiv};
@@ -169,8 +203,11 @@ module tq_tqr_dc (
     ctl_p10 <= ctl_p9;
     ctl_p11 <= ctl_p10;
     ctl_p12 <= ctl_p11;
+    ctl_p13 <= ctl_p12;
+    ctl_p14 <= ctl_p13;
     mf0_p4 <= go_mf0;
     mf0_p5 <= mf0_p4;
+    mf0_p6 <= mf0_p5;
     ls0_p4 <= go_ls0;
     ls0_p5 <= ls0_p4;
     ls0_p6 <= ls0_p5;
@@ -178,96 +215,229 @@ module tq_tqr_dc (
     ls0_p8 <= ls0_p7;
     ls0_p9 <= ls0_p8;
     ls0_p10 <= ls0_p9;
+    ls0_p11 <= ls0_p10;
+    ls0_p12 <= ls0_p11;
     round_p4 <= go_round;
-    round_term_p5 <= {{(ROUND_W - 9) {1'b0}}, round_p4, 1'b0} << (QSHIFT_MIN + qdiv_p4);
+    round_p5 <= round_p4;
+    round_term_p6 <= {{(ROUND_W - 9) {1'b0}}, round_p5, 1'b0} << (QSHIFT_MIN + qdiv_p5);
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: first Hadamard pass
+  // Stage 4: collected lanes
   // ---------------------------------------------------------------------------
-  // Luma lanes are the 16 blocks by position. Chroma uses lanes 0 to 3 for
-  // the 2x2 array of the component and leaves the rest at zero.
-  reg [N*HR_W-1:0] hr_p4;
-  wire [N*HR_W-1:0] hr_luma;
-  wire [4*IN_W-1:0] cb_lanes = go_comp ? go_lanes[4*IN_W+:4*IN_W] : go_lanes[0+:4*IN_W];
-  wire signed [HR_W-1:0] hr_c0 = $signed({{2{cb_lanes[1*IN_W-1]}}, cb_lanes[0*IN_W+:IN_W]});
-  wire signed [HR_W-1:0] hr_c1 = $signed({{2{cb_lanes[2*IN_W-1]}}, cb_lanes[1*IN_W+:IN_W]});
-  wire signed [HR_W-1:0] hr_c2 = $signed({{2{cb_lanes[3*IN_W-1]}}, cb_lanes[2*IN_W+:IN_W]});
-  wire signed [HR_W-1:0] hr_c3 = $signed({{2{cb_lanes[4*IN_W-1]}}, cb_lanes[3*IN_W+:IN_W]});
-  wire [4*HR_W-1:0] hr_chroma = {hr_c2 - hr_c3, hr_c2 + hr_c3, hr_c0 - hr_c1, hr_c0 + hr_c1};
-
-  tq_transform_pass #(
-      .IN_W   (IN_W),
-      .OUT_W  (HR_W),
-      .KIND   (TQ_XF_HADAMARD),
-      .COLUMNS(0)
-  ) u_hrow (
-      .x(go_lanes),
-      .y(hr_luma)
-  );
+  // The lanes are registered before the first pass, because the completing
+  // block's own W[0] reaches them late through the collector bypass. The
+  // levels keep TQR_DC_LAT with one delay stage fewer, and the result store
+  // is written a cycle later, which its schedule allows.
+  reg [N*IN_W-1:0] lanes_p4;
+  reg [4*IN_W-1:0] cb_lanes_p4;
 
   always @(posedge clk) begin
-    hr_p4 <= go_chroma ? {{(12 * HR_W) {1'b0}}, hr_chroma} : hr_luma;
+    lanes_p4    <= go_lanes;
+    cb_lanes_p4 <= go_comp ? go_lanes[4*IN_W+:4*IN_W] : go_lanes[0+:4*IN_W];
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 5: second Hadamard pass, luma >>> 1
+  // Stage 5: first Hadamard pass
   // ---------------------------------------------------------------------------
-  reg  [ N*T_W-1:0] t_p5;
-  wire [N*HC_W-1:0] hc;
-
-  tq_transform_pass #(
-      .IN_W   (HR_W),
-      .OUT_W  (HC_W),
-      .KIND   (TQ_XF_HADAMARD),
-      .COLUMNS(1)
-  ) u_hcol (
-      .x(hr_p4),
-      .y(hc)
-  );
+  // Each output adds four terms in carry-save form and then in one prefix
+  // adder. The sign bit of each term is flipped, and the flips are made up
+  // by a constant. Chroma uses lanes 0 to 3 for the 2x2 array of the
+  // component. Lanes 4 to 15 are left as the luma pass makes them, because no
+  // chroma result reads them.
+  reg [N*HR_W-1:0] hr_p5;
 
   generate
-    for (i = 0; i < N; i = i + 1) begin : g_tmag
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [HC_W-1:0] luma_t = $signed(hc[i*HC_W+:HC_W]);  // bit 0 falls to >>> 1
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [T_W-1:0] t;
+    for (i = 0; i < N; i = i + 1) begin : g_hrow
+      localparam integer LINE = i / 4;
+      localparam integer OUT = i % 4;
+      localparam [3:0] NEG = (OUT == 0) ? 4'b0000 : (OUT == 1) ? 4'b1100 :
+          (OUT == 2) ? 4'b0110 : 4'b1010;
+      localparam [HR_W-1:0] ONES = (OUT == 0) ? 15'd0 : 15'd2;
+      wire [HROW_ROWS*HR_W-1:0] terms;
+      wire [HR_W-1:0] row_sum;
+      wire [HR_W-1:0] row_carry;
+      wire [HR_W-1:0] luma_hr;
 
-      if (i < 4) begin : g_chroma
-        wire signed [HR_W-1:0] top = $signed(hr_p4[(i&1)*HR_W+:HR_W]);
-        wire signed [HR_W-1:0] bottom = $signed(hr_p4[((i&1)+2)*HR_W+:HR_W]);
-        wire [T_W-1:0] chroma_t = (i < 2) ? ({top[HR_W-1], top} + {bottom[HR_W-1], bottom}) :
-                                            ({top[HR_W-1], top} - {bottom[HR_W-1], bottom});
+      for (j = 0; j < 4; j = j + 1) begin : g_term
+        wire [IN_W-1:0] flipped = lanes_p4[(4*LINE+j)*IN_W+:IN_W] ^ IN_SIGN;
 
-        assign t = chroma_p4 ? chroma_t : luma_t[HC_W-1:1];
-      end else begin : g_luma
-        assign t = luma_t[HC_W-1:1];
+        assign terms[j*HR_W+:HR_W] = {{(HR_W - IN_W) {1'b0}}, NEG[j] ? ~flipped : flipped};
       end
 
-      always @(posedge clk) begin
-        t_p5[i*T_W+:T_W] <= t;
+      assign terms[4*HR_W+:HR_W] = HROW_FLIPS | ONES;
+
+      tq_csa_tree #(
+          .ROWS  (HROW_ROWS),
+          .WIDTH (HR_W),
+          .LEVELS(HROW_LEVELS)
+      ) u_csa (
+          .rows (terms),
+          .sum  (row_sum),
+          .carry(row_carry)
+      );
+
+      tq_add_prefix #(
+          .WIDTH (HR_W),
+          .LEVELS(HR_ADD_LEVELS)
+      ) u_add (
+          .a  (row_sum),
+          .b  (row_carry),
+          .sum(luma_hr)
+      );
+
+      if (i < 4) begin : g_chroma
+        localparam integer FIRST = 2 * (i / 2);
+        localparam [0:0] DIFF = (i % 2) != 0;
+        wire [IN_W-1:0] first = cb_lanes_p4[FIRST*IN_W+:IN_W] ^ IN_SIGN;
+        wire [IN_W-1:0] second = cb_lanes_p4[(FIRST+1)*IN_W+:IN_W] ^ IN_SIGN;
+        wire [PAIR_ROWS*HR_W-1:0] pair = {
+          HR_PAIR_FLIPS | {{(HR_W - 1) {1'b0}}, DIFF},
+          {{(HR_W - IN_W) {1'b0}}, DIFF ? ~second : second},
+          {{(HR_W - IN_W) {1'b0}}, first}
+        };
+        wire [HR_W-1:0] pair_sum;
+        wire [HR_W-1:0] pair_carry;
+        wire [HR_W-1:0] chroma_hr;
+
+        tq_csa_tree #(
+            .ROWS  (PAIR_ROWS),
+            .WIDTH (HR_W),
+            .LEVELS(PAIR_LEVELS)
+        ) u_pair_csa (
+            .rows (pair),
+            .sum  (pair_sum),
+            .carry(pair_carry)
+        );
+
+        tq_add_prefix #(
+            .WIDTH (HR_W),
+            .LEVELS(HR_ADD_LEVELS)
+        ) u_pair_add (
+            .a  (pair_sum),
+            .b  (pair_carry),
+            .sum(chroma_hr)
+        );
+
+        always @(posedge clk) begin
+          hr_p5[i*HR_W+:HR_W] <= chroma_p4 ? chroma_hr : luma_hr;
+        end
+      end else begin : g_luma
+        always @(posedge clk) begin
+          hr_p5[i*HR_W+:HR_W] <= luma_hr;
+        end
       end
     end
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Stage 6: ones' complement, quantizer multiply to carry-save form
+  // Stage 6: second Hadamard pass, luma >>> 1
+  // ---------------------------------------------------------------------------
+  reg [N*T_W-1:0] t_p6;
+
+  generate
+    for (i = 0; i < N; i = i + 1) begin : g_tmag
+      localparam integer COL = i % 4;
+      localparam integer ROW = i / 4;
+      localparam [3:0] NEG = (ROW == 0) ? 4'b0000 : (ROW == 1) ? 4'b1100 :
+          (ROW == 2) ? 4'b0110 : 4'b1010;
+      localparam [HC_W-1:0] ONES = (ROW == 0) ? 17'd0 : 17'd2;
+      wire [HCOL_ROWS*HC_W-1:0] terms;
+      wire [HC_W-1:0] col_sum;
+      wire [HC_W-1:0] col_carry;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [HC_W-1:0] luma_t;  // bit 0 falls to >>> 1
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [T_W-1:0] t;
+
+      for (j = 0; j < 4; j = j + 1) begin : g_term
+        wire [HR_W-1:0] flipped = hr_p5[(COL+4*j)*HR_W+:HR_W] ^ HR_SIGN;
+
+        assign terms[j*HC_W+:HC_W] = {{(HC_W - HR_W) {1'b0}}, NEG[j] ? ~flipped : flipped};
+      end
+
+      assign terms[4*HC_W+:HC_W] = HCOL_FLIPS | ONES;
+
+      tq_csa_tree #(
+          .ROWS  (HCOL_ROWS),
+          .WIDTH (HC_W),
+          .LEVELS(HCOL_LEVELS)
+      ) u_csa (
+          .rows (terms),
+          .sum  (col_sum),
+          .carry(col_carry)
+      );
+
+      tq_add_prefix #(
+          .WIDTH (HC_W),
+          .LEVELS(HC_ADD_LEVELS)
+      ) u_add (
+          .a  (col_sum),
+          .b  (col_carry),
+          .sum(luma_t)
+      );
+
+      if (i < 4) begin : g_chroma
+        localparam [0:0] DIFF = (i / 2) != 0;
+        wire [HR_W-1:0] top = hr_p5[(i&1)*HR_W+:HR_W] ^ HR_SIGN;
+        wire [HR_W-1:0] bottom = hr_p5[((i&1)+2)*HR_W+:HR_W] ^ HR_SIGN;
+        wire [PAIR_ROWS*T_W-1:0] pair = {
+          T_PAIR_FLIPS | {{(T_W - 1) {1'b0}}, DIFF},
+          {{(T_W - HR_W) {1'b0}}, DIFF ? ~bottom : bottom},
+          {{(T_W - HR_W) {1'b0}}, top}
+        };
+        wire [T_W-1:0] pair_sum;
+        wire [T_W-1:0] pair_carry;
+        wire [T_W-1:0] chroma_t;
+
+        tq_csa_tree #(
+            .ROWS  (PAIR_ROWS),
+            .WIDTH (T_W),
+            .LEVELS(PAIR_LEVELS)
+        ) u_pair_csa (
+            .rows (pair),
+            .sum  (pair_sum),
+            .carry(pair_carry)
+        );
+
+        tq_add_prefix #(
+            .WIDTH (T_W),
+            .LEVELS(T_ADD_LEVELS)
+        ) u_pair_add (
+            .a  (pair_sum),
+            .b  (pair_carry),
+            .sum(chroma_t)
+        );
+
+        assign t = chroma_p5 ? chroma_t : luma_t[HC_W-1:1];
+      end else begin : g_luma
+        assign t = luma_t[HC_W-1:1];
+      end
+
+      always @(posedge clk) begin
+        t_p6[i*T_W+:T_W] <= t;
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Stage 7: ones' complement, quantizer multiply to carry-save form
   // ---------------------------------------------------------------------------
   // A negative t gives |t| - 1 to the multiplier, and the missing MF joins
   // the partial products with the rounding term 2f. The product leaves this
-  // stage as a sum and a carry word, and its carry chain is the stage-7 adder.
-  reg [N*QSUM_W-1:0] qsum_p6;
-  reg [N*QSUM_W-1:0] qcarry_p6;
-  reg [N-1:0] tneg_p6;
+  // stage as a sum and a carry word, and its carry chain is the stage-8 adder.
+  reg [N*QSUM_W-1:0] qsum_p7;
+  reg [N*QSUM_W-1:0] qcarry_p7;
+  reg [N-1:0] tneg_p7;
 
   generate
     for (i = 0; i < N; i = i + 1) begin : g_qmul
       localparam integer ROWS = MAG_W + 2;
       localparam integer WIDTH = QSUM_W;
-      wire [T_W-1:0] t = t_p5[i*T_W+:T_W];
+      wire [T_W-1:0] t = t_p6[i*T_W+:T_W];
       wire tneg = t[T_W-1];
       wire [MAG_W-1:0] tmag = t[MAG_W-1:0] ^ {MAG_W{tneg}};
-      wire [WIDTH-1:0] wide_mf = {{(WIDTH - TQ_MF_BITS) {1'b0}}, mf0_p5};
+      wire [WIDTH-1:0] wide_mf = {{(WIDTH - TQ_MF_BITS) {1'b0}}, mf0_p6};
       wire [ROWS*WIDTH-1:0] tree;
       wire [WIDTH-1:0] csa_sum;
       wire [WIDTH-1:0] csa_carry;
@@ -278,7 +448,7 @@ module tq_tqr_dc (
       end
 
       assign tree[MAG_W*WIDTH+:WIDTH] = tneg ? wide_mf : {WIDTH{1'b0}};
-      assign tree[(MAG_W+1)*WIDTH+:WIDTH] = {{(WIDTH - ROUND_W) {1'b0}}, round_term_p5};
+      assign tree[(MAG_W+1)*WIDTH+:WIDTH] = {{(WIDTH - ROUND_W) {1'b0}}, round_term_p6};
 
       // carry-save tree
       tq_csa_tree #(
@@ -292,25 +462,25 @@ module tq_tqr_dc (
       );
 
       always @(posedge clk) begin
-        qsum_p6[i*QSUM_W+:QSUM_W]   <= csa_sum;
-        qcarry_p6[i*QSUM_W+:QSUM_W] <= csa_carry;
-        tneg_p6[i]                  <= tneg;
+        qsum_p7[i*QSUM_W+:QSUM_W]   <= csa_sum;
+        qcarry_p7[i*QSUM_W+:QSUM_W] <= csa_carry;
+        tneg_p7[i]                  <= tneg;
       end
     end
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Stage 7: (|t| x MF + 2f) >> (qbits + 1)
+  // Stage 8: (|t| x MF + 2f) >> (qbits + 1)
   // ---------------------------------------------------------------------------
-  reg [N*MAG_W-1:0] mag_p7;
-  reg [      N-1:0] tneg_p7;
+  reg [N*MAG_W-1:0] mag_p8;
+  reg [      N-1:0] tneg_p8;
 
   generate
     for (i = 0; i < N; i = i + 1) begin : g_qrnd
       localparam integer ADD_W = QSUM_W;
       localparam integer ADD_LEVELS = 5;
-      wire [ADD_W-1:0] add_a = qsum_p6[i*QSUM_W+:QSUM_W];
-      wire [ADD_W-1:0] add_b = qcarry_p6[i*QSUM_W+:QSUM_W];
+      wire [ADD_W-1:0] add_a = qsum_p7[i*QSUM_W+:QSUM_W];
+      wire [ADD_W-1:0] add_b = qcarry_p7[i*QSUM_W+:QSUM_W];
 
       wire [ADD_W-1:0] add_sum;
 
@@ -331,7 +501,7 @@ module tq_tqr_dc (
       reg  [ MAG_W-1:0] mag;
 
       always @(*) begin
-        case (qdiv_p6)
+        case (qdiv_p7)
           4'd0:    mag = window[16+:MAG_W];
           4'd1:    mag = window[17+:MAG_W];
           4'd2:    mag = window[18+:MAG_W];
@@ -345,43 +515,43 @@ module tq_tqr_dc (
       end
 
       always @(posedge clk) begin
-        mag_p7[i*MAG_W+:MAG_W] <= mag;
-        tneg_p7[i]             <= tneg_p6[i];
+        mag_p8[i*MAG_W+:MAG_W] <= mag;
+        tneg_p8[i]             <= tneg_p7[i];
       end
     end
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Stage 8: signed DC levels
+  // Stage 9: signed DC levels
   // ---------------------------------------------------------------------------
-  reg [N*TQ_LEV_BITS-1:0] lev_p8;
+  reg [N*TQ_LEV_BITS-1:0] lev_p9;
 
   generate
     for (i = 0; i < N; i = i + 1) begin : g_lev
-      wire [TQ_LEV_BITS-1:0] mag = {1'b0, mag_p7[i*MAG_W+:MAG_W]};
+      wire [TQ_LEV_BITS-1:0] mag = {1'b0, mag_p8[i*MAG_W+:MAG_W]};
 
       always @(posedge clk) begin
-        lev_p8[i*TQ_LEV_BITS+:TQ_LEV_BITS] <= tneg_p7[i] ? (~mag + 1'b1) : mag;
+        lev_p9[i*TQ_LEV_BITS+:TQ_LEV_BITS] <= tneg_p8[i] ? (~mag + 1'b1) : mag;
       end
     end
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Stage 9: first inverse Hadamard pass
+  // Stage 10: first inverse Hadamard pass
   // ---------------------------------------------------------------------------
-  reg [N*IR_W-1:0] ir_p9;
+  reg [N*IR_W-1:0] ir_p10;
   wire [N*IR_W-1:0] ir_luma;
   wire signed [IR_W-1:0] ir_c0 = $signed(
-      {{2{lev_p8[1*TQ_LEV_BITS-1]}}, lev_p8[0*TQ_LEV_BITS+:TQ_LEV_BITS]}
+      {{2{lev_p9[1*TQ_LEV_BITS-1]}}, lev_p9[0*TQ_LEV_BITS+:TQ_LEV_BITS]}
   );
   wire signed [IR_W-1:0] ir_c1 = $signed(
-      {{2{lev_p8[2*TQ_LEV_BITS-1]}}, lev_p8[1*TQ_LEV_BITS+:TQ_LEV_BITS]}
+      {{2{lev_p9[2*TQ_LEV_BITS-1]}}, lev_p9[1*TQ_LEV_BITS+:TQ_LEV_BITS]}
   );
   wire signed [IR_W-1:0] ir_c2 = $signed(
-      {{2{lev_p8[3*TQ_LEV_BITS-1]}}, lev_p8[2*TQ_LEV_BITS+:TQ_LEV_BITS]}
+      {{2{lev_p9[3*TQ_LEV_BITS-1]}}, lev_p9[2*TQ_LEV_BITS+:TQ_LEV_BITS]}
   );
   wire signed [IR_W-1:0] ir_c3 = $signed(
-      {{2{lev_p8[4*TQ_LEV_BITS-1]}}, lev_p8[3*TQ_LEV_BITS+:TQ_LEV_BITS]}
+      {{2{lev_p9[4*TQ_LEV_BITS-1]}}, lev_p9[3*TQ_LEV_BITS+:TQ_LEV_BITS]}
   );
   wire [4*IR_W-1:0] ir_chroma = {ir_c2 - ir_c3, ir_c2 + ir_c3, ir_c0 - ir_c1, ir_c0 + ir_c1};
 
@@ -391,22 +561,22 @@ module tq_tqr_dc (
       .KIND   (TQ_XF_HADAMARD),
       .COLUMNS(0)
   ) u_irow (
-      .x(lev_p8),
+      .x(lev_p9),
       .y(ir_luma)
   );
 
   always @(posedge clk) begin
-    ir_p9 <= chroma_p8 ? {{(12 * IR_W) {1'b0}}, ir_chroma} : ir_luma;
+    ir_p10 <= chroma_p9 ? {{(12 * IR_W) {1'b0}}, ir_chroma} : ir_luma;
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 10: second inverse Hadamard pass, luma clip
+  // Stage 11: second inverse Hadamard pass
   // ---------------------------------------------------------------------------
-  reg  [ N*G_W-1:0] g_p10;
-  wire [N*IC_W-1:0] ic;
+  // The column pass adds four terms in carry-save form and then in one prefix
+  // adder, with the sign bits flipped as in stage 5. The luma clip waits for
+  // stage 12, which the schedule of the result store leaves room for.
+  reg [N*IC_W-1:0] ic_p11;
 
-  // The column pass adds four terms in carry-save form and then in one prefix adder, because
-  // two chained adds ahead of the clip do not fit the stage.
   generate
     for (i = 0; i < N; i = i + 1) begin : g_icol
       localparam integer COL = i % 4;
@@ -417,16 +587,15 @@ module tq_tqr_dc (
       wire [ICOL_ROWS*IC_W-1:0] terms;
       wire [IC_W-1:0] col_sum;
       wire [IC_W-1:0] col_carry;
+      wire [IC_W-1:0] luma_ic;
 
       for (j = 0; j < 4; j = j + 1) begin : g_term
-        wire [IR_W-1:0] lane = ir_p9[(COL+4*j)*IR_W+:IR_W];
-        wire [IC_W-1:0] wide = {{(IC_W - IR_W) {lane[IR_W-1]}}, lane};
+        wire [IR_W-1:0] flipped = ir_p10[(COL+4*j)*IR_W+:IR_W] ^ IR_SIGN;
 
-        assign terms[j*IC_W+:IC_W] = NEG[j] ? ~wide : wide;
+        assign terms[j*IC_W+:IC_W] = {{(IC_W - IR_W) {1'b0}}, NEG[j] ? ~flipped : flipped};
       end
 
-      // the +1 of each negated term
-      assign terms[4*IC_W+:IC_W] = ONES;
+      assign terms[4*IC_W+:IC_W] = ICOL_FLIPS | ONES;
 
       tq_csa_tree #(
           .ROWS  (ICOL_ROWS),
@@ -444,53 +613,94 @@ module tq_tqr_dc (
       ) u_add (
           .a  (col_sum),
           .b  (col_carry),
-          .sum(ic[i*IC_W+:IC_W])
+          .sum(luma_ic)
       );
+
+      if (i < 4) begin : g_chroma
+        localparam [0:0] DIFF = (i / 2) != 0;
+        wire [IR_W-1:0] top = ir_p10[(i&1)*IR_W+:IR_W] ^ IR_SIGN;
+        wire [IR_W-1:0] bottom = ir_p10[((i&1)+2)*IR_W+:IR_W] ^ IR_SIGN;
+        wire [PAIR_ROWS*IC_W-1:0] pair = {
+          IC_PAIR_FLIPS | {{(IC_W - 1) {1'b0}}, DIFF},
+          {{(IC_W - IR_W) {1'b0}}, DIFF ? ~bottom : bottom},
+          {{(IC_W - IR_W) {1'b0}}, top}
+        };
+        wire [IC_W-1:0] pair_sum;
+        wire [IC_W-1:0] pair_carry;
+        wire [IC_W-1:0] chroma_ic;
+
+        tq_csa_tree #(
+            .ROWS  (PAIR_ROWS),
+            .WIDTH (IC_W),
+            .LEVELS(PAIR_LEVELS)
+        ) u_pair_csa (
+            .rows (pair),
+            .sum  (pair_sum),
+            .carry(pair_carry)
+        );
+
+        tq_add_prefix #(
+            .WIDTH (IC_W),
+            .LEVELS(ICOL_ADD_LEVELS)
+        ) u_pair_add (
+            .a  (pair_sum),
+            .b  (pair_carry),
+            .sum(chroma_ic)
+        );
+
+        always @(posedge clk) begin
+          ic_p11[i*IC_W+:IC_W] <= chroma_p10 ? chroma_ic : luma_ic;
+        end
+      end else begin : g_luma
+        always @(posedge clk) begin
+          ic_p11[i*IC_W+:IC_W] <= luma_ic;
+        end
+      end
     end
   endgenerate
 
+  // ---------------------------------------------------------------------------
+  // Stage 12: luma clip
+  // ---------------------------------------------------------------------------
+  reg [N*G_W-1:0] g_p12;
+
   generate
     for (i = 0; i < N; i = i + 1) begin : g_gclip
-      wire signed [IC_W-1:0] luma_g = $signed(ic[i*IC_W+:IC_W]);
+      wire signed [IC_W-1:0] luma_g = $signed(ic_p11[i*IC_W+:IC_W]);
       wire signed [G_W-1:0] luma_clip = $signed(
           (luma_g > G_MAX) ? G_MAX[G_W-1:0] : (luma_g < G_MIN) ? G_MIN[G_W-1:0] : luma_g[G_W-1:0]
       );
       wire [G_W-1:0] g;
 
+      // chroma |g| <= 65280 fits G_W
       if (i < 4) begin : g_chroma
-        wire signed [IR_W-1:0] top = $signed(ir_p9[(i&1)*IR_W+:IR_W]);
-        wire signed [IR_W-1:0] bottom = $signed(ir_p9[((i&1)+2)*IR_W+:IR_W]);
-        /* verilator lint_off UNUSEDSIGNAL */
-        wire signed [IR_W-1:0] chroma_g = (i < 2) ? (top + bottom) : (top - bottom);  // fits G_W
-        /* verilator lint_on UNUSEDSIGNAL */
-
-        assign g = chroma_p9 ? chroma_g[G_W-1:0] : $unsigned(luma_clip);
+        assign g = chroma_p11 ? ic_p11[i*IC_W+:G_W] : $unsigned(luma_clip);
       end else begin : g_luma
         assign g = $unsigned(luma_clip);
       end
 
       always @(posedge clk) begin
-        g_p10[i*G_W+:G_W] <= g;
+        g_p12[i*G_W+:G_W] <= g;
       end
     end
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Stage 11: dequantizer multiply to carry-save form
+  // Stage 13: dequantizer multiply to carry-save form
   // ---------------------------------------------------------------------------
   // Luma is ((P x 2^(q/6 - 5)) + (q/6 < 6)) >> 1 and chroma is
   // (P x 2^(qc/6 - 4)) >> 1. With the exponent e = q/6 for luma and qc/6 + 1
   // for chroma, both are P' x 2^(e - 6), where P' adds the luma rounding
   // constant 2^(5 - q/6) to the product. P' leaves this stage as a sum and a
-  // carry word, and its carry chain is the stage-12 adder. The rows follow
+  // carry word, and its carry chain is the stage-14 adder. The rows follow
   // the bits of g, so that LS, common to all lanes, drives no row select.
-  reg [N*P_W-1:0] dsum_p11;
-  reg [N*P_W-1:0] dcarry_p11;
+  reg [N*P_W-1:0] dsum_p13;
+  reg [N*P_W-1:0] dcarry_p13;
   reg [DRND_W-1:0] drnd;
-  wire [P_W-1:0] wide_ls = {{(P_W - TQ_LS_BITS) {1'b0}}, ls0_p10};
+  wire [P_W-1:0] wide_ls = {{(P_W - TQ_LS_BITS) {1'b0}}, ls0_p12};
 
   always @(*) begin
-    case (qdiv_p10)
+    case (qdiv_p12)
       4'd0:    drnd = 6'd32;
       4'd1:    drnd = 6'd16;
       4'd2:    drnd = 6'd8;
@@ -499,7 +709,7 @@ module tq_tqr_dc (
       4'd5:    drnd = 6'd1;
       default: drnd = 6'd0;
     endcase
-    if (chroma_p10) begin
+    if (chroma_p12) begin
       drnd = 6'd0;
     end
   end
@@ -508,7 +718,7 @@ module tq_tqr_dc (
     for (i = 0; i < N; i = i + 1) begin : g_dmul
       localparam integer ROWS = G_W + 1;
       localparam integer WIDTH = P_W;
-      wire [G_W-1:0] g = g_p10[i*G_W+:G_W];
+      wire [G_W-1:0] g = g_p12[i*G_W+:G_W];
       wire [ROWS*WIDTH-1:0] tree;
       wire [WIDTH-1:0] csa_sum;
       wire [WIDTH-1:0] csa_carry;
@@ -537,23 +747,23 @@ module tq_tqr_dc (
       );
 
       always @(posedge clk) begin
-        dsum_p11[i*P_W+:P_W]   <= csa_sum;
-        dcarry_p11[i*P_W+:P_W] <= csa_carry;
+        dsum_p13[i*P_W+:P_W]   <= csa_sum;
+        dcarry_p13[i*P_W+:P_W] <= csa_carry;
       end
     end
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Stage 12: product sum
+  // Stage 14: product sum
   // ---------------------------------------------------------------------------
-  reg [N*P_W-1:0] prod_p12;
+  reg [N*P_W-1:0] prod_p14;
 
   generate
     for (i = 0; i < N; i = i + 1) begin : g_dsum
       localparam integer ADD_W = P_W;
       localparam integer ADD_LEVELS = 6;
-      wire [ADD_W-1:0] add_a = dsum_p11[i*P_W+:P_W];
-      wire [ADD_W-1:0] add_b = dcarry_p11[i*P_W+:P_W];
+      wire [ADD_W-1:0] add_a = dsum_p13[i*P_W+:P_W];
+      wire [ADD_W-1:0] add_b = dcarry_p13[i*P_W+:P_W];
 
       wire [ADD_W-1:0] add_sum;
 
@@ -567,7 +777,7 @@ module tq_tqr_dc (
       );
 
       always @(posedge clk) begin
-        prod_p12[i*P_W+:P_W] <= add_sum;
+        prod_p14[i*P_W+:P_W] <= add_sum;
       end
     end
   endgenerate
@@ -575,16 +785,16 @@ module tq_tqr_dc (
   // ---------------------------------------------------------------------------
   // DC scaling and clip into the result store
   // ---------------------------------------------------------------------------
-  // This runs in the cycle after stage 12 and the store is written at its
-  // end. Pass 2 reads the store no earlier than six cycles later. Only 16 bits
-  // of P' are shifted, and a P' that does not fit is caught from its leading
-  // bits.
-  wire [3:0] dexp = qdiv_p12 + {3'd0, chroma_p12};
+  // This runs in the cycle after stage 14 and the store is written at its
+  // end. Pass 2 reads the store no earlier than four cycles later. Only 16
+  // bits of P' are shifted, and a P' that does not fit is caught from its
+  // leading bits.
+  wire [3:0] dexp = qdiv_p14 + {3'd0, chroma_p14};
   wire [N*TQ_LEV_BITS-1:0] dcval;
 
   generate
     for (i = 0; i < N; i = i + 1) begin : g_dscale
-      wire [P_W-1:0] prod = prod_p12[i*P_W+:P_W];
+      wire [P_W-1:0] prod = prod_p14[i*P_W+:P_W];
       wire [TOP_W-1:0] top = prod[P_W-1:P_W-TOP_W];
       reg fits;
       reg [TQ_LEV_BITS-1:0] scaled;
@@ -641,22 +851,20 @@ module tq_tqr_dc (
   // ---------------------------------------------------------------------------
   // Results
   // ---------------------------------------------------------------------------
-  reg [N*TQ_LEV_BITS-1:0] lev_p9;
   reg [N*TQ_LEV_BITS-1:0] lev_p10;
   reg [N*TQ_LEV_BITS-1:0] lev_p11;
   reg [N*TQ_LEV_BITS-1:0] lev_p12;
 
   always @(posedge clk) begin
-    lev_p9  <= lev_p8;
     lev_p10 <= lev_p9;
     lev_p11 <= lev_p10;
     lev_p12 <= chroma_p11 ? {{(12 * TQ_LEV_BITS) {1'b0}}, lev_p11[0+:4*TQ_LEV_BITS]} : lev_p11;
   end
 
-  assign dc_wr_en     = valid_p12;
-  assign dc_wr_chroma = ctl_p12[C_CHROMA];
-  assign dc_wr_slot   = ctl_p12[C_SLOT];
-  assign dc_wr_comp   = ctl_p12[C_COMP];
+  assign dc_wr_en     = valid_p14;
+  assign dc_wr_chroma = ctl_p14[C_CHROMA];
+  assign dc_wr_slot   = ctl_p14[C_SLOT];
+  assign dc_wr_comp   = ctl_p14[C_COMP];
   assign dc_wr_data   = dcval;
   assign dc_valid     = valid_p12;
   assign dc_slot      = ctl_p12[C_SLOT];
