@@ -29,6 +29,13 @@ module tq_tqr_inv (
   localparam integer DIFF_W = TQ_PIX_BITS + 1;  // rec - src, signed
   localparam [COEF_W-1:0] COEF_MAX = 16'h7FFF;
   localparam [COEF_W-1:0] COEF_MIN = 16'h8000;
+  localparam integer ROW_ROWS = 5;  // four terms and the +1s of the negated ones
+  localparam integer ROW_LEVELS = 3;  // 5 rows to 2
+  localparam integer ROW_ADD_LEVELS = 5;  // covers 18 bits
+  // Flipping the sign bit of a word w of 16 bits gives w + 2^15, so the four
+  // flipped terms of a row output take 4 x 2^15 off, modulo 2^18.
+  localparam [COEF_W-1:0] COEF_SIGN = 16'h8000;
+  localparam [ROW_W-1:0] ROW_FLIPS = 18'h20000;
   localparam [5:0] RES_ROUND = 6'd32;
   localparam signed [SUM_W-7:0] PIX_MAX = 255;
 
@@ -135,7 +142,8 @@ module tq_tqr_inv (
   // Stage 7: product sum and scale
   // ---------------------------------------------------------------------------
   // Only 16 bits of P' are shifted, and a P' that does not fit is caught from
-  // its leading bits. The clip waits for stage 8.
+  // its leading bits. The clip waits for stage 8, and its choice leaves
+  // this stage as one flag of each outcome, so that the clip is an AND-OR.
   //
   // P' fits when its bits from FIT_LOW - qdiv up are all equal. That range is
   // checked on the carry-save pair in parallel with the add, for all zeros and
@@ -149,7 +157,8 @@ module tq_tqr_inv (
 
   reg [N*COEF_W-1:0] scaled_p7;
   reg [N-1:0] fits_p7;
-  reg [N-1:0] sign_p7;
+  reg [N-1:0] max_p7;
+  reg [N-1:0] min_p7;
   reg [FIT_CASES-1:0] fit_case_p6;
 
   always @(posedge clk) begin
@@ -217,13 +226,15 @@ module tq_tqr_inv (
         always @(posedge clk) begin
           scaled_p7[i*COEF_W+:COEF_W] <= inject_p6 ? dc_p6 : scaled;
           fits_p7[i]                  <= fits || inject_p6;
-          sign_p7[i]                  <= prod[DQP_W-1];
+          max_p7[i]                   <= !(fits || inject_p6) && !prod[DQP_W-1];
+          min_p7[i]                   <= !(fits || inject_p6) && prod[DQP_W-1];
         end
       end else begin : g_ac
         always @(posedge clk) begin
           scaled_p7[i*COEF_W+:COEF_W] <= scaled;
           fits_p7[i]                  <= fits;
-          sign_p7[i]                  <= prod[DQP_W-1];
+          max_p7[i]                   <= !fits && !prod[DQP_W-1];
+          min_p7[i]                   <= !fits && prod[DQP_W-1];
         end
       end
     end
@@ -232,31 +243,70 @@ module tq_tqr_inv (
   // ---------------------------------------------------------------------------
   // Stage 8: clip and inverse row transform
   // ---------------------------------------------------------------------------
+  // Each output adds its four terms, b or d halved where the transform takes
+  // them so, in carry-save form and then in one prefix adder. The sign bit of
+  // each term is flipped and a constant makes up for the flips, so that the
+  // clipped coefficients drive no sign extension.
   wire [N*COEF_W-1:0] coef;
 
   generate
     for (i = 0; i < N; i = i + 1) begin : g_clip
-      assign coef[i*COEF_W+:COEF_W] = fits_p7[i] ? scaled_p7[i*COEF_W+:COEF_W] :
-                                      sign_p7[i] ? COEF_MIN : COEF_MAX;
+      wire [COEF_W-1:0] fill = (COEF_MAX & {COEF_W{max_p7[i]}}) | (COEF_MIN & {COEF_W{min_p7[i]}});
+
+      assign coef[i*COEF_W+:COEF_W] = (scaled_p7[i*COEF_W+:COEF_W] & {COEF_W{fits_p7[i]}}) | fill;
     end
   endgenerate
 
-  reg  [N*ROW_W-1:0] row_p8;
-  wire [N*ROW_W-1:0] row;
+  reg [N*ROW_W-1:0] row_p8;
 
-  tq_transform_pass #(
-      .IN_W   (COEF_W),
-      .OUT_W  (ROW_W),
-      .KIND   (TQ_XF_INVERSE),
-      .COLUMNS(0)
-  ) u_row (
-      .x(coef),
-      .y(row)
-  );
+  generate
+    for (i = 0; i < N; i = i + 1) begin : g_row
+      localparam integer LINE = i / 4;
+      localparam integer OUT = i % 4;
+      // a, b, c and d of the line, negated or halved
+      localparam [3:0] NEG = (OUT == 0) ? 4'b0000 : (OUT == 1) ? 4'b1100 :
+          (OUT == 2) ? 4'b0110 : 4'b1010;
+      localparam [3:0] HALF = (OUT == 1 || OUT == 2) ? 4'b0010 : 4'b1000;
+      localparam [ROW_W-1:0] ONES = (OUT == 0) ? 18'd0 : 18'd2;
+      wire [ROW_ROWS*ROW_W-1:0] terms;
+      wire [ROW_W-1:0] row_sum;
+      wire [ROW_W-1:0] row_carry;
+      wire [ROW_W-1:0] row;
 
-  always @(posedge clk) begin
-    row_p8 <= row;
-  end
+      for (j = 0; j < 4; j = j + 1) begin : g_term
+        wire [COEF_W-1:0] x = coef[(4*LINE+j)*COEF_W+:COEF_W];
+        wire [COEF_W-1:0] term = HALF[j] ? {x[COEF_W-1], x[COEF_W-1:1]} : x;
+        wire [COEF_W-1:0] flipped = term ^ COEF_SIGN;
+
+        assign terms[j*ROW_W+:ROW_W] = {{(ROW_W - COEF_W) {1'b0}}, NEG[j] ? ~flipped : flipped};
+      end
+
+      assign terms[4*ROW_W+:ROW_W] = ROW_FLIPS | ONES;
+
+      tq_csa_tree #(
+          .ROWS  (ROW_ROWS),
+          .WIDTH (ROW_W),
+          .LEVELS(ROW_LEVELS)
+      ) u_csa (
+          .rows (terms),
+          .sum  (row_sum),
+          .carry(row_carry)
+      );
+
+      tq_add_prefix #(
+          .WIDTH (ROW_W),
+          .LEVELS(ROW_ADD_LEVELS)
+      ) u_add (
+          .a  (row_sum),
+          .b  (row_carry),
+          .sum(row)
+      );
+
+      always @(posedge clk) begin
+        row_p8[i*ROW_W+:ROW_W] <= row;
+      end
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // Stage 9: inverse column transform
