@@ -57,6 +57,7 @@ module tq_tqr (
   localparam integer QDIV_W = 4;
   localparam integer DC_W = 13;
   localparam integer DIFF_W = TQ_PIX_BITS + 1;
+  localparam integer LS3_W = TQ_LS_BITS + 2;
 
   // block input
   input wire clk;
@@ -246,6 +247,8 @@ module tq_tqr (
   wire [7:0] round_p3;
   wire [TQ_BLKLEV_W-1:0] lev_p5;
   wire [TQ_BLKLEV_W-1:0] ls_p5;
+  wire [16*LS3_W-1:0] ls3_p5;
+  wire [TQ_BLKLEV_W-1:0] ls_neg_p5;
   wire [TQ_BLK_W-1:0] pred_p5;
   wire [TQ_BLK_W-1:0] src_p5;
 
@@ -267,6 +270,8 @@ module tq_tqr (
       .round_p3   (round_p3),
       .lev_p5     (lev_p5),
       .ls_p5      (ls_p5),
+      .ls3_p5     (ls3_p5),
+      .ls_neg_p5  (ls_neg_p5),
       .pred_p5    (pred_p5),
       .src_p5     (src_p5)
   );
@@ -306,6 +311,8 @@ module tq_tqr (
       .clk      (clk),
       .lev_p5   (lev_p5),
       .ls_p5    (ls_p5),
+      .ls3_p5   (ls3_p5),
+      .ls_neg_p5(ls_neg_p5),
       .pred_p5  (pred_p5),
       .src_p5   (src_p5),
       .qdiv_p5  (ctl_p5[C_QDIV+:QDIV_W]),

@@ -20,6 +20,8 @@ module tq_tqr_fwd (
     round_p3,
     lev_p5,
     ls_p5,
+    ls3_p5,
+    ls_neg_p5,
     pred_p5,
     src_p5
 );
@@ -38,6 +40,7 @@ module tq_tqr_fwd (
   localparam integer ROUND_W = 25;  // (R - 256) << 15, signed
   localparam integer WIN_W = SUM_W + 8;  // sign-extended for the widest shift
   localparam [3:0] QSHIFT_MIN = 4'd7;  // qbits - 8 at QP 0
+  localparam integer LS3_W = TQ_LS_BITS + 2;  // 3 LS
 
   input wire clk;
   input wire [TQ_BLK_W-1:0] src;
@@ -56,6 +59,8 @@ module tq_tqr_fwd (
   output wire [7:0] round_p3;
   output wire [TQ_BLKLEV_W-1:0] lev_p5;
   output wire [TQ_BLKLEV_W-1:0] ls_p5;
+  output wire [N*LS3_W-1:0] ls3_p5;
+  output wire [TQ_BLKLEV_W-1:0] ls_neg_p5;
   output wire [TQ_BLK_W-1:0] pred_p5;
   output wire [TQ_BLK_W-1:0] src_p5;
 
@@ -112,6 +117,21 @@ module tq_tqr_fwd (
     round_p3_q <= round_p2;
     qdiv_p4    <= qdiv_p3;
   end
+
+  // 3 LS and -LS for the dequantizer rows
+  reg [N*LS3_W-1:0] ls3_p5_q;
+  reg [TQ_BLKLEV_W-1:0] ls_neg_p5_q;
+
+  generate
+    for (i = 0; i < N; i = i + 1) begin : g_ls
+      wire [LS3_W-1:0] scale = {2'b00, ls_p4[i*TQ_LS_BITS+:TQ_LS_BITS]};
+
+      always @(posedge clk) begin
+        ls3_p5_q[i*LS3_W+:LS3_W] <= scale + {scale[LS3_W-2:0], 1'b0};
+        ls_neg_p5_q[i*TQ_LS_BITS+:TQ_LS_BITS] <= ~ls_p4[i*TQ_LS_BITS+:TQ_LS_BITS] + 1'b1;
+      end
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // Stage 1: residual
@@ -307,6 +327,8 @@ module tq_tqr_fwd (
   assign round_p3 = round_p3_q;
   assign lev_p5   = lev_p5_q;
   assign ls_p5    = ls_p5_q;
+  assign ls3_p5   = ls3_p5_q;
+  assign ls_neg_p5 = ls_neg_p5_q;
   assign pred_p5  = pred_p5_q;
   assign src_p5   = src_p5_q;
 

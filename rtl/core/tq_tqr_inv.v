@@ -6,6 +6,8 @@ module tq_tqr_inv (
     clk,
     lev_p5,
     ls_p5,
+    ls3_p5,
+    ls_neg_p5,
     pred_p5,
     src_p5,
     qdiv_p5,
@@ -19,7 +21,10 @@ module tq_tqr_inv (
 
   localparam integer N = 16;
   localparam integer QDIV_W = 4;
-  localparam integer CSA_LEVELS = 6;  // 17 rows to 2
+  localparam integer LS3_W = TQ_LS_BITS + 2;  // 3 LS
+  localparam integer DIGITS = TQ_LEV_BITS / 2;
+  localparam integer DMUL_ROWS = DIGITS + 1;  // digits and the sign row
+  localparam integer DMUL_LEVELS = 4;  // 9 rows to 2
   localparam integer RND_W = 4;
   localparam integer DQP_W = 32;  // rounded level x LS, signed
   localparam integer COEF_W = 16;
@@ -42,6 +47,8 @@ module tq_tqr_inv (
   input wire clk;
   input wire [TQ_BLKLEV_W-1:0] lev_p5;
   input wire [TQ_BLKLEV_W-1:0] ls_p5;
+  input wire [N*LS3_W-1:0] ls3_p5;
+  input wire [TQ_BLKLEV_W-1:0] ls_neg_p5;
   input wire [TQ_BLK_W-1:0] pred_p5;
   input wire [TQ_BLK_W-1:0] src_p5;
   input wire [QDIV_W-1:0] qdiv_p5;
@@ -83,6 +90,11 @@ module tq_tqr_inv (
   // chain is the stage-7 adder. Below QP 24 the rounding constant 2^(3 - q/6)
   // joins the partial products, so that d = P' x 2^(q/6 - 4) at every QP,
   // where P' is the rounded product.
+  //
+  // The level is taken unsigned in digits of two bits, each picking 0, LS,
+  // 2 LS or 3 LS, and the sign bit adds -LS x 2^16. The forward path
+  // registers 3 LS and -LS beside LS, so that no row waits for a sum. The
+  // rounding constant sits in the free low bits of row 2.
   reg [N*DQP_W-1:0] sum_p6;
   reg [N*DQP_W-1:0] carry_p6;
   reg [ QDIV_W-1:0] qdiv_p6;
@@ -104,27 +116,39 @@ module tq_tqr_inv (
 
   generate
     for (i = 0; i < N; i = i + 1) begin : g_dmul
-      localparam integer ROWS = TQ_LS_BITS + 1;
       localparam integer WIDTH = DQP_W;
       wire [TQ_LEV_BITS-1:0] level = lev_p5[i*TQ_LEV_BITS+:TQ_LEV_BITS];
-      wire [WIDTH-1:0] wide_level = {{(WIDTH - TQ_LEV_BITS) {level[TQ_LEV_BITS-1]}}, level};
-      wire [TQ_LS_BITS-1:0] scale = ls_p5[i*TQ_LS_BITS+:TQ_LS_BITS];
-      wire [ROWS*WIDTH-1:0] tree;
+      wire [LS3_W-1:0] once = {2'b00, ls_p5[i*TQ_LS_BITS+:TQ_LS_BITS]};
+      wire [LS3_W-1:0] twice = {1'b0, ls_p5[i*TQ_LS_BITS+:TQ_LS_BITS], 1'b0};
+      wire [LS3_W-1:0] thrice = ls3_p5[i*LS3_W+:LS3_W];
+      wire [TQ_LS_BITS-1:0] minus = ls_neg_p5[i*TQ_LS_BITS+:TQ_LS_BITS];
+      wire [DMUL_ROWS*WIDTH-1:0] tree;
       wire [WIDTH-1:0] csa_sum;
       wire [WIDTH-1:0] csa_carry;
 
       // partial products
-      for (j = 0; j < TQ_LS_BITS; j = j + 1) begin : g_partial
-        assign tree[j*WIDTH+:WIDTH] = scale[j] ? (wide_level << j) : {WIDTH{1'b0}};
+      for (j = 0; j < DIGITS; j = j + 1) begin : g_partial
+        wire [1:0] digit = level[2*j+:2];
+        wire [LS3_W-1:0] pick = (digit == 2'd1) ? once : (digit == 2'd2) ? twice :
+                                (digit == 2'd3) ? thrice : {LS3_W{1'b0}};
+        wire [WIDTH-1:0] row = {{(WIDTH - LS3_W) {1'b0}}, pick} << (2 * j);
+
+        if (j == 2) begin : g_round
+          assign tree[j*WIDTH+:WIDTH] = row | {{(WIDTH - RND_W) {1'b0}}, rnd};
+        end else begin : g_plain
+          assign tree[j*WIDTH+:WIDTH] = row;
+        end
       end
 
-      assign tree[TQ_LS_BITS*WIDTH+:WIDTH] = {{(WIDTH - RND_W) {1'b0}}, rnd};
+      // sign of the level
+      assign tree[DIGITS*WIDTH+:WIDTH] = level[TQ_LEV_BITS-1] ?
+          {minus, {(WIDTH - TQ_LS_BITS) {1'b0}}} : {WIDTH{1'b0}};
 
       // carry-save tree
       tq_csa_tree #(
-          .ROWS  (ROWS),
+          .ROWS  (DMUL_ROWS),
           .WIDTH (WIDTH),
-          .LEVELS(CSA_LEVELS)
+          .LEVELS(DMUL_LEVELS)
       ) u_csa (
           .rows (tree),
           .sum  (csa_sum),
