@@ -42,7 +42,6 @@ module tq_tqr_inv (
   localparam [COEF_W-1:0] COEF_SIGN = 16'h8000;
   localparam [ROW_W-1:0] ROW_FLIPS = 18'h20000;
   localparam [5:0] RES_ROUND = 6'd32;
-  localparam signed [SUM_W-7:0] PIX_MAX = 255;
 
   input wire clk;
   input wire [TQ_BLKLEV_W-1:0] lev_p5;
@@ -374,7 +373,8 @@ module tq_tqr_inv (
   // (h + 32) >> 6 + pred is formed as (h + 64 pred + 32) >> 6 in one adder.
   // The difference to the source is formed beside it the same way, from
   // pred - src, and takes the clip's choice at the end. The SSD then starts
-  // from a register.
+  // from a register. The choice is three exclusive flags, so that both
+  // outputs are one AND-OR behind them.
   reg [TQ_BLK_W-1:0] rec_p10_q;
   reg [N*DIFF_W-1:0] diff_p10_q;
 
@@ -396,16 +396,16 @@ module tq_tqr_inv (
       wire signed [SUM_W-1:0] diff_total = $signed({h[COL_W-1], h}) + offset;
       /* verilator lint_on UNUSEDSIGNAL */
       wire under = pixel[SUM_W-7];
-      wire over = (pixel > PIX_MAX);
+      wire in_range = ~|pixel[SUM_W-7:TQ_PIX_BITS];
+      wire over = !under && !in_range;
       wire [TQ_PIX_BITS-1:0] src_pixel = src_p9[i*TQ_PIX_BITS+:TQ_PIX_BITS];
 
       always @(posedge clk) begin
-        rec_p10_q[i*TQ_PIX_BITS+:TQ_PIX_BITS] <= under ? {TQ_PIX_BITS{1'b0}} :
-                                                 over ? {TQ_PIX_BITS{1'b1}} :
-                                                 pixel[TQ_PIX_BITS-1:0];
-        diff_p10_q[i*DIFF_W+:DIFF_W]          <= under ? zero_diff_p9[i*DIFF_W+:DIFF_W] :
-                                                 over ? {1'b0, ~src_pixel} :
-                                                 diff_total[6+DIFF_W-1:6];
+        rec_p10_q[i*TQ_PIX_BITS+:TQ_PIX_BITS] <= (pixel[TQ_PIX_BITS-1:0] & {TQ_PIX_BITS{in_range}}) |
+                                                 {TQ_PIX_BITS{over}};
+        diff_p10_q[i*DIFF_W+:DIFF_W]          <= (diff_total[6+:DIFF_W] & {DIFF_W{in_range}}) |
+                                                 ({1'b0, ~src_pixel} & {DIFF_W{over}}) |
+                                                 (zero_diff_p9[i*DIFF_W+:DIFF_W] & {DIFF_W{under}});
       end
     end
   endgenerate
