@@ -177,16 +177,40 @@ module tq_tqr_store (
   // ---------------------------------------------------------------------------
   // DC results
   // ---------------------------------------------------------------------------
+  // A result is held in flops for a cycle, with its entry enables decoded and
+  // the chroma values moved to their entries, and is written from there.
+  // This keeps the decode and the store's write fan-out off the DC scaling.
   reg [TQ_LEV_BITS-1:0] dc_mem[0:ENTRIES-1];
+  reg [ENTRIES-1:0] dc_write_q;
+  reg [TQ_BLKLEV_W-1:0] dc_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_write_q <= {ENTRIES{1'b0}};
+    end else begin
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        dc_write_q[e] <= dc_wr_en && (e[4] == dc_wr_slot) &&
+                         (!dc_wr_chroma || (e[2] == dc_wr_comp && !e[3]));
+      end
+    end
+  end
+
+  // chroma entries 4 to 7 take values 0 to 3
+  always @(posedge clk) begin
+    for (e = 0; e < N; e = e + 1) begin
+      if (e >= 4 && e < CHROMA_ENTRIES) begin
+        dc_data_q[e*TQ_LEV_BITS+:TQ_LEV_BITS] <= dc_wr_chroma ?
+            dc_wr_data[(e-4)*TQ_LEV_BITS+:TQ_LEV_BITS] : dc_wr_data[e*TQ_LEV_BITS+:TQ_LEV_BITS];
+      end else begin
+        dc_data_q[e*TQ_LEV_BITS+:TQ_LEV_BITS] <= dc_wr_data[e*TQ_LEV_BITS+:TQ_LEV_BITS];
+      end
+    end
+  end
 
   always @(posedge clk) begin
-    if (dc_wr_en) begin
-      for (e = 0; e < N; e = e + 1) begin
-        if (!dc_wr_chroma) begin
-          dc_mem[{dc_wr_slot, e[3:0]}] <= dc_wr_data[e*TQ_LEV_BITS+:TQ_LEV_BITS];
-        end else if (e[2] == dc_wr_comp && e < CHROMA_ENTRIES) begin
-          dc_mem[{dc_wr_slot, e[3:0]}] <= dc_wr_data[(e%4)*TQ_LEV_BITS+:TQ_LEV_BITS];
-        end
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      if (dc_write_q[e]) begin
+        dc_mem[e] <= dc_data_q[(e%N)*TQ_LEV_BITS+:TQ_LEV_BITS];
       end
     end
   end
