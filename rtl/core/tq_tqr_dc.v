@@ -51,11 +51,15 @@ module tq_tqr_dc (
   localparam integer ICOL_ROWS = 5;
   localparam integer ICOL_LEVELS = 3;
   localparam integer ICOL_ADD_LEVELS = 5;  // covers 20 bits
-  localparam integer PAIR_ROWS = 3;  // chroma, two terms and the +1
+  localparam integer PAIR_ROWS = 3;  // two terms and a +1
   localparam integer PAIR_LEVELS = 1;
   localparam integer G_W = 17;  // luma clipped, chroma |g| <= 65280
   localparam integer P_W = 33;  // rounded g x LS, signed
   localparam integer TOP_W = 21;  // P'[32:12], all equal when P' fits at exponent 9
+  localparam integer LOW_W = 22;  // P'[21:0], the bits that scaling shifts
+  localparam integer HIGH_W = P_W - LOW_W;
+  localparam integer LOW_ADD_LEVELS = 5;  // covers 23 bits
+  localparam integer HIGH_ADD_LEVELS = 4;  // covers 11 bits
   localparam integer DRND_W = 6;
   localparam integer TAG_W = 16;
   localparam integer QDIV_W = 4;
@@ -754,22 +758,24 @@ module tq_tqr_dc (
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Stage 14: product sum
+  // Stage 14: product sum, low bits
   // ---------------------------------------------------------------------------
-  reg [N*P_W-1:0] prod_p14;
+  // The sum of the low LOW_W bits and its carry are registered with the high
+  // bits of the carry-save pair, whose short add finishes in the next cycle.
+  reg [N*LOW_W-1:0] prod_low_p14;
+  reg [N-1:0] prod_carry_p14;
+  reg [N*HIGH_W-1:0] high_sum_p14;
+  reg [N*HIGH_W-1:0] high_carry_p14;
 
   generate
     for (i = 0; i < N; i = i + 1) begin : g_dsum
-      localparam integer ADD_W = P_W;
-      localparam integer ADD_LEVELS = 6;
-      wire [ADD_W-1:0] add_a = dsum_p13[i*P_W+:P_W];
-      wire [ADD_W-1:0] add_b = dcarry_p13[i*P_W+:P_W];
-
-      wire [ADD_W-1:0] add_sum;
+      wire [LOW_W:0] add_a = {1'b0, dsum_p13[i*P_W+:LOW_W]};
+      wire [LOW_W:0] add_b = {1'b0, dcarry_p13[i*P_W+:LOW_W]};
+      wire [LOW_W:0] add_sum;
 
       tq_add_prefix #(
-          .WIDTH (ADD_W),
-          .LEVELS(ADD_LEVELS)
+          .WIDTH (LOW_W + 1),
+          .LEVELS(LOW_ADD_LEVELS)
       ) u_add (
           .a  (add_a),
           .b  (add_b),
@@ -777,7 +783,10 @@ module tq_tqr_dc (
       );
 
       always @(posedge clk) begin
-        prod_p14[i*P_W+:P_W] <= add_sum;
+        prod_low_p14[i*LOW_W+:LOW_W]     <= add_sum[LOW_W-1:0];
+        prod_carry_p14[i]                <= add_sum[LOW_W];
+        high_sum_p14[i*HIGH_W+:HIGH_W]   <= dsum_p13[i*P_W+LOW_W+:HIGH_W];
+        high_carry_p14[i*HIGH_W+:HIGH_W] <= dcarry_p13[i*P_W+LOW_W+:HIGH_W];
       end
     end
   endgenerate
@@ -785,8 +794,9 @@ module tq_tqr_dc (
   // ---------------------------------------------------------------------------
   // DC scaling and clip into the result store
   // ---------------------------------------------------------------------------
-  // This runs in the cycle after stage 14 and the store is written at its
-  // end. Pass 2 reads the store no earlier than four cycles later. Only 16
+  // This runs in the cycle after stage 14, after the high bits of P' are
+  // added. The store holds the result in flops for a cycle before the write,
+  // and pass 2 reads the store no earlier than three cycles after it. Only 16
   // bits of P' are shifted, and a P' that does not fit is caught from its
   // leading bits.
   wire [3:0] dexp = qdiv_p14 + {3'd0, chroma_p14};
@@ -794,7 +804,35 @@ module tq_tqr_dc (
 
   generate
     for (i = 0; i < N; i = i + 1) begin : g_dscale
-      wire [P_W-1:0] prod = prod_p14[i*P_W+:P_W];
+      wire [PAIR_ROWS*HIGH_W-1:0] high_rows = {
+        {{(HIGH_W - 1) {1'b0}}, prod_carry_p14[i]},
+        high_carry_p14[i*HIGH_W+:HIGH_W],
+        high_sum_p14[i*HIGH_W+:HIGH_W]
+      };
+      wire [HIGH_W-1:0] high_row_sum;
+      wire [HIGH_W-1:0] high_row_carry;
+      wire [HIGH_W-1:0] high;
+
+      tq_csa_tree #(
+          .ROWS  (PAIR_ROWS),
+          .WIDTH (HIGH_W),
+          .LEVELS(PAIR_LEVELS)
+      ) u_high_csa (
+          .rows (high_rows),
+          .sum  (high_row_sum),
+          .carry(high_row_carry)
+      );
+
+      tq_add_prefix #(
+          .WIDTH (HIGH_W),
+          .LEVELS(HIGH_ADD_LEVELS)
+      ) u_high_add (
+          .a  (high_row_sum),
+          .b  (high_row_carry),
+          .sum(high)
+      );
+
+      wire [P_W-1:0] prod = {high, prod_low_p14[i*LOW_W+:LOW_W]};
       wire [TOP_W-1:0] top = prod[P_W-1:P_W-TOP_W];
       reg fits;
       reg [TQ_LEV_BITS-1:0] scaled;
