@@ -786,11 +786,11 @@ The second inverse Hadamard pass of the DC path adds its four terms per lane
 in carry-save form and then in one prefix adder, and the luma clip has a
 stage of its own. The DC path also registers the collected coefficients
 before its first pass, because the completing block's own coefficient reaches
-them through the collector bypass. The dequantized DC product is summed in its
-low 22 bits in the last stage and in its high bits in the scaling cycle, and
-the store holds each result in flops for a cycle before the write. These
-stages delay only the write into the DC result store, which pass 2 still reads
-at least three cycles after the write, so ``TQR_DC_LAT`` is unchanged.
+them through the collector bypass. The dequantized DC product is summed in two
+stages, the low 22 bits and then the high bits, and the store holds each result
+in flops for a cycle before the write. These stages delay only the write into
+the DC result store, which pass 2 still reads at least two cycles after the
+write, so ``TQR_DC_LAT`` is unchanged.
 
 Every lambda-rate product has a stage that holds the multiplier alone, as
 the quantizer multiply does. It starts at two flops, the rate and a copy of

@@ -129,6 +129,7 @@ module tq_tqr_dc (
   reg valid_p12;
   reg valid_p13;
   reg valid_p14;
+  reg valid_p15;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,6 +144,7 @@ module tq_tqr_dc (
       valid_p12 <= 1'b0;
       valid_p13 <= 1'b0;
       valid_p14 <= 1'b0;
+      valid_p15 <= 1'b0;
     end else begin
       valid_p4  <= go;
       valid_p5  <= valid_p4;
@@ -155,6 +157,7 @@ module tq_tqr_dc (
       valid_p12 <= valid_p11;
       valid_p13 <= valid_p12;
       valid_p14 <= valid_p13;
+      valid_p15 <= valid_p14;
     end
   end
 
@@ -169,6 +172,7 @@ module tq_tqr_dc (
   reg [C_W-1:0] ctl_p12;
   reg [C_W-1:0] ctl_p13;
   reg [C_W-1:0] ctl_p14;
+  reg [C_W-1:0] ctl_p15;
   reg [TQ_MF_BITS-1:0] mf0_p4;
   reg [TQ_MF_BITS-1:0] mf0_p5;
   reg [TQ_MF_BITS-1:0] mf0_p6;
@@ -194,8 +198,8 @@ module tq_tqr_dc (
   wire chroma_p11 = ctl_p11[C_CHROMA];
   wire [3:0] qdiv_p12 = ctl_p12[C_QDIV+:4];
   wire chroma_p12 = ctl_p12[C_CHROMA];
-  wire [3:0] qdiv_p14 = ctl_p14[C_QDIV+:4];
-  wire chroma_p14 = ctl_p14[C_CHROMA];
+  wire [3:0] qdiv_p15 = ctl_p15[C_QDIV+:4];
+  wire chroma_p15 = ctl_p15[C_CHROMA];
 
   always @(posedge clk) begin
     ctl_p4 <= {go_tag, go_slot, go_comp, go_chroma, go_qdiv};
@@ -209,6 +213,7 @@ module tq_tqr_dc (
     ctl_p12 <= ctl_p11;
     ctl_p13 <= ctl_p12;
     ctl_p14 <= ctl_p13;
+    ctl_p15 <= ctl_p14;
     mf0_p4 <= go_mf0;
     mf0_p5 <= mf0_p4;
     mf0_p6 <= mf0_p5;
@@ -761,7 +766,7 @@ module tq_tqr_dc (
   // Stage 14: product sum, low bits
   // ---------------------------------------------------------------------------
   // The sum of the low LOW_W bits and its carry are registered with the high
-  // bits of the carry-save pair, whose short add finishes in the next cycle.
+  // bits of the carry-save pair, which stage 15 adds.
   reg [N*LOW_W-1:0] prod_low_p14;
   reg [N-1:0] prod_carry_p14;
   reg [N*HIGH_W-1:0] high_sum_p14;
@@ -792,18 +797,12 @@ module tq_tqr_dc (
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // DC scaling and clip into the result store
+  // Stage 15: product sum, high bits
   // ---------------------------------------------------------------------------
-  // This runs in the cycle after stage 14, after the high bits of P' are
-  // added. The store holds the result in flops for a cycle before the write,
-  // and pass 2 reads the store no earlier than three cycles after it. Only 16
-  // bits of P' are shifted, and a P' that does not fit is caught from its
-  // leading bits.
-  wire [3:0] dexp = qdiv_p14 + {3'd0, chroma_p14};
-  wire [N*TQ_LEV_BITS-1:0] dcval;
+  reg [N*P_W-1:0] prod_p15;
 
   generate
-    for (i = 0; i < N; i = i + 1) begin : g_dscale
+    for (i = 0; i < N; i = i + 1) begin : g_dhigh
       wire [PAIR_ROWS*HIGH_W-1:0] high_rows = {
         {{(HIGH_W - 1) {1'b0}}, prod_carry_p14[i]},
         high_carry_p14[i*HIGH_W+:HIGH_W],
@@ -817,7 +816,7 @@ module tq_tqr_dc (
           .ROWS  (PAIR_ROWS),
           .WIDTH (HIGH_W),
           .LEVELS(PAIR_LEVELS)
-      ) u_high_csa (
+      ) u_csa (
           .rows (high_rows),
           .sum  (high_row_sum),
           .carry(high_row_carry)
@@ -826,13 +825,31 @@ module tq_tqr_dc (
       tq_add_prefix #(
           .WIDTH (HIGH_W),
           .LEVELS(HIGH_ADD_LEVELS)
-      ) u_high_add (
+      ) u_add (
           .a  (high_row_sum),
           .b  (high_row_carry),
           .sum(high)
       );
 
-      wire [P_W-1:0] prod = {high, prod_low_p14[i*LOW_W+:LOW_W]};
+      always @(posedge clk) begin
+        prod_p15[i*P_W+:P_W] <= {high, prod_low_p14[i*LOW_W+:LOW_W]};
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // DC scaling and clip into the result store
+  // ---------------------------------------------------------------------------
+  // This runs in the cycle after stage 15. The store holds the result in
+  // flops for a cycle before the write, and pass 2 reads the store no earlier
+  // than two cycles after it. Only 16 bits of P' are shifted, and a P' that
+  // does not fit is caught from its leading bits.
+  wire [3:0] dexp = qdiv_p15 + {3'd0, chroma_p15};
+  wire [N*TQ_LEV_BITS-1:0] dcval;
+
+  generate
+    for (i = 0; i < N; i = i + 1) begin : g_dscale
+      wire [P_W-1:0] prod = prod_p15[i*P_W+:P_W];
       wire [TOP_W-1:0] top = prod[P_W-1:P_W-TOP_W];
       reg fits;
       reg [TQ_LEV_BITS-1:0] scaled;
@@ -899,10 +916,10 @@ module tq_tqr_dc (
     lev_p12 <= chroma_p11 ? {{(12 * TQ_LEV_BITS) {1'b0}}, lev_p11[0+:4*TQ_LEV_BITS]} : lev_p11;
   end
 
-  assign dc_wr_en     = valid_p14;
-  assign dc_wr_chroma = ctl_p14[C_CHROMA];
-  assign dc_wr_slot   = ctl_p14[C_SLOT];
-  assign dc_wr_comp   = ctl_p14[C_COMP];
+  assign dc_wr_en     = valid_p15;
+  assign dc_wr_chroma = ctl_p15[C_CHROMA];
+  assign dc_wr_slot   = ctl_p15[C_SLOT];
+  assign dc_wr_comp   = ctl_p15[C_COMP];
   assign dc_wr_data   = dcval;
   assign dc_valid     = valid_p12;
   assign dc_slot      = ctl_p12[C_SLOT];
