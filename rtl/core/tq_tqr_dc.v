@@ -60,6 +60,8 @@ module tq_tqr_dc (
   localparam integer HIGH_W = P_W - LOW_W;
   localparam integer LOW_ADD_LEVELS = 5;  // covers 23 bits
   localparam integer HIGH_ADD_LEVELS = 4;  // covers 11 bits
+  localparam integer DEXP_CASES = 10;  // scaling exponents 0 to 9
+  localparam [3:0] DEXP_LAST = 4'd9;
   localparam integer DRND_W = 6;
   localparam integer TAG_W = 16;
   localparam integer QDIV_W = 4;
@@ -198,8 +200,8 @@ module tq_tqr_dc (
   wire chroma_p11 = ctl_p11[C_CHROMA];
   wire [3:0] qdiv_p12 = ctl_p12[C_QDIV+:4];
   wire chroma_p12 = ctl_p12[C_CHROMA];
-  wire [3:0] qdiv_p15 = ctl_p15[C_QDIV+:4];
-  wire chroma_p15 = ctl_p15[C_CHROMA];
+  wire [3:0] qdiv_p14 = ctl_p14[C_QDIV+:4];
+  wire chroma_p14 = ctl_p14[C_CHROMA];
 
   always @(posedge clk) begin
     ctl_p4 <= {go_tag, go_slot, go_comp, go_chroma, go_qdiv};
@@ -844,59 +846,42 @@ module tq_tqr_dc (
   // flops for a cycle before the write, and pass 2 reads the store no earlier
   // than two cycles after it. Only 16 bits of P' are shifted, and a P' that
   // does not fit is caught from its leading bits.
-  wire [3:0] dexp = qdiv_p15 + {3'd0, chroma_p15};
+  //
+  // The exponent is decoded into one flag per shift a cycle early, so that
+  // the range check and the shift are one AND-OR of flops each.
+  wire [3:0] dexp_p14 = qdiv_p14 + {3'd0, chroma_p14};
+  reg [DEXP_CASES-1:0] dexp_p15;
   wire [N*TQ_LEV_BITS-1:0] dcval;
+
+  always @(posedge clk) begin
+    dexp_p15 <= (dexp_p14 >= DEXP_LAST) ? {1'b1, {(DEXP_CASES - 1) {1'b0}}} :
+                ({{(DEXP_CASES - 1) {1'b0}}, 1'b1} << dexp_p14);
+  end
 
   generate
     for (i = 0; i < N; i = i + 1) begin : g_dscale
       wire [P_W-1:0] prod = prod_p15[i*P_W+:P_W];
       wire [TOP_W-1:0] top = prod[P_W-1:P_W-TOP_W];
-      reg fits;
+      // P'[21:0] with three zeros below, for the shifts up to exponent 9
+      wire [LOW_W+2:0] low = {prod[LOW_W-1:0], 3'b000};
+      wire [DEXP_CASES-1:0] fit_case;
+      wire [DEXP_CASES*TQ_LEV_BITS-1:0] shifted;
+
+      for (j = 0; j < DEXP_CASES; j = j + 1) begin : g_case
+        assign fit_case[j] = (~|top[TOP_W-1:DEXP_CASES-1-j]) | (&top[TOP_W-1:DEXP_CASES-1-j]);
+        assign shifted[j*TQ_LEV_BITS+:TQ_LEV_BITS] = low[DEXP_CASES-1-j+:TQ_LEV_BITS] &
+                                                     {TQ_LEV_BITS{dexp_p15[j]}};
+      end
+
+      wire fits = |(fit_case & dexp_p15);
       reg [TQ_LEV_BITS-1:0] scaled;
+      integer k;
 
       always @(*) begin
-        case (dexp)
-          4'd0: begin
-            fits   = (~|top[TOP_W-1:9]) | (&top[TOP_W-1:9]);
-            scaled = prod[21:6];
-          end
-          4'd1: begin
-            fits   = (~|top[TOP_W-1:8]) | (&top[TOP_W-1:8]);
-            scaled = prod[20:5];
-          end
-          4'd2: begin
-            fits   = (~|top[TOP_W-1:7]) | (&top[TOP_W-1:7]);
-            scaled = prod[19:4];
-          end
-          4'd3: begin
-            fits   = (~|top[TOP_W-1:6]) | (&top[TOP_W-1:6]);
-            scaled = prod[18:3];
-          end
-          4'd4: begin
-            fits   = (~|top[TOP_W-1:5]) | (&top[TOP_W-1:5]);
-            scaled = prod[17:2];
-          end
-          4'd5: begin
-            fits   = (~|top[TOP_W-1:4]) | (&top[TOP_W-1:4]);
-            scaled = prod[16:1];
-          end
-          4'd6: begin
-            fits   = (~|top[TOP_W-1:3]) | (&top[TOP_W-1:3]);
-            scaled = prod[15:0];
-          end
-          4'd7: begin
-            fits   = (~|top[TOP_W-1:2]) | (&top[TOP_W-1:2]);
-            scaled = {prod[14:0], 1'b0};
-          end
-          4'd8: begin
-            fits   = (~|top[TOP_W-1:1]) | (&top[TOP_W-1:1]);
-            scaled = {prod[13:0], 2'b0};
-          end
-          default: begin
-            fits   = (~|top) | (&top);
-            scaled = {prod[12:0], 3'b0};
-          end
-        endcase
+        scaled = {TQ_LEV_BITS{1'b0}};
+        for (k = 0; k < DEXP_CASES; k = k + 1) begin
+          scaled = scaled | shifted[k*TQ_LEV_BITS+:TQ_LEV_BITS];
+        end
       end
 
       assign dcval[i*TQ_LEV_BITS+:TQ_LEV_BITS] = fits ? scaled : prod[P_W-1] ? DC_MIN : DC_MAX;
