@@ -22,6 +22,7 @@ rtl/core/tq_ipred_plane.v
 rtl/core/tq_tqr.v
 rtl/core/tq_tqr_fwd.v
 rtl/core/tq_tqr_inv.v
+rtl/core/tq_tqr_dc_inv.v
 rtl/core/tq_tqr_dc.v
 rtl/core/tq_tqr_store.v
 rtl/core/tq_cost.v

@@ -5,6 +5,7 @@ rtl/core/tq_csa_tree.v
 rtl/core/tq_transform_pass.v
 rtl/core/tq_tqr_fwd.v
 rtl/core/tq_tqr_inv.v
+rtl/core/tq_tqr_dc_inv.v
 rtl/core/tq_tqr_dc.v
 rtl/core/tq_tqr_store.v
 rtl/core/tq_tqr.v
