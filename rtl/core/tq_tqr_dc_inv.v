@@ -31,6 +31,7 @@ module tq_tqr_dc_inv (
   localparam integer CSA_LEVELS = 6;  // 18 rows to 2
   localparam integer IR_W = 18;  // inverse, first pass
   localparam integer IC_W = 20;  // inverse, second pass
+  localparam integer IR_ADD_LEVELS = 5;  // covers 18 bits
   localparam integer ICOL_ROWS = 5;  // four terms and the +1s of the negated ones
   localparam integer ICOL_LEVELS = 3;  // 5 rows to 2
   localparam integer ICOL_ADD_LEVELS = 5;  // covers 20 bits
@@ -55,7 +56,10 @@ module tq_tqr_dc_inv (
 
   // Flipping the sign bit of a word w of n bits gives w + 2^(n-1), so a sum
   // of flipped words takes 2^(n-1) off for each term, modulo the sum width.
+  localparam [TQ_LEV_BITS-1:0] LEV_SIGN = 16'h8000;
   localparam [IR_W-1:0] IR_SIGN = 18'h20000;
+  localparam [IR_W-1:0] IROW_FLIPS = 18'h20000;  // -4 x 2^15
+  localparam [IR_W-1:0] IR_PAIR_FLIPS = 18'h30000;  // -2 x 2^15
   localparam [IC_W-1:0] ICOL_FLIPS = 20'h80000;  // -4 x 2^17
   localparam [IC_W-1:0] IC_PAIR_FLIPS = 20'hC0000;  // -2 x 2^17
 
@@ -151,35 +155,105 @@ module tq_tqr_dc_inv (
   // ---------------------------------------------------------------------------
   // Stage 10: first inverse Hadamard pass
   // ---------------------------------------------------------------------------
+  // The sign bits of the levels are flipped as in the forward passes. Three
+  // terms go through one carry-save row and the fourth through a second, so
+  // that a row output is two full-adder levels and one prefix adder. The +1s
+  // of the two negated terms sit in bit 0 of each carry word, which the
+  // carry-save rows leave free. Chroma uses lanes 0 to 3 for the 2x2 array.
   reg [N*IR_W-1:0] ir_p10;
-  wire [N*IR_W-1:0] ir_luma;
-  wire signed [IR_W-1:0] ir_c0 = $signed(
-      {{2{lev_p9[1*TQ_LEV_BITS-1]}}, lev_p9[0*TQ_LEV_BITS+:TQ_LEV_BITS]}
-  );
-  wire signed [IR_W-1:0] ir_c1 = $signed(
-      {{2{lev_p9[2*TQ_LEV_BITS-1]}}, lev_p9[1*TQ_LEV_BITS+:TQ_LEV_BITS]}
-  );
-  wire signed [IR_W-1:0] ir_c2 = $signed(
-      {{2{lev_p9[3*TQ_LEV_BITS-1]}}, lev_p9[2*TQ_LEV_BITS+:TQ_LEV_BITS]}
-  );
-  wire signed [IR_W-1:0] ir_c3 = $signed(
-      {{2{lev_p9[4*TQ_LEV_BITS-1]}}, lev_p9[3*TQ_LEV_BITS+:TQ_LEV_BITS]}
-  );
-  wire [4*IR_W-1:0] ir_chroma = {ir_c2 - ir_c3, ir_c2 + ir_c3, ir_c0 - ir_c1, ir_c0 + ir_c1};
 
-  tq_transform_pass #(
-      .IN_W   (TQ_LEV_BITS),
-      .OUT_W  (IR_W),
-      .KIND   (TQ_XF_HADAMARD),
-      .COLUMNS(0)
-  ) u_irow (
-      .x(lev_p9),
-      .y(ir_luma)
-  );
+  generate
+    for (i = 0; i < N; i = i + 1) begin : g_irow
+      localparam integer LINE = i / 4;
+      localparam integer OUT = i % 4;
+      localparam [3:0] NEG = (OUT == 0) ? 4'b0000 : (OUT == 1) ? 4'b1100 :
+          (OUT == 2) ? 4'b0110 : 4'b1010;
+      localparam [IR_W-1:0] ONE = (OUT == 0) ? 18'd0 : 18'd1;
+      wire [4*IR_W-1:0] terms;
+      wire [IR_W-1:0] first_sum;
+      wire [IR_W-1:0] first_carry;
+      wire [IR_W-1:0] row_sum;
+      wire [IR_W-1:0] row_carry;
+      wire [IR_W-1:0] luma_ir;
 
-  always @(posedge clk) begin
-    ir_p10 <= chroma_p9 ? {{(12 * IR_W) {1'b0}}, ir_chroma} : ir_luma;
-  end
+      for (j = 0; j < 4; j = j + 1) begin : g_term
+        wire [TQ_LEV_BITS-1:0] flipped = lev_p9[(4*LINE+j)*TQ_LEV_BITS+:TQ_LEV_BITS] ^ LEV_SIGN;
+
+        assign terms[j*IR_W+:IR_W] = {{(IR_W - TQ_LEV_BITS) {1'b0}}, NEG[j] ? ~flipped : flipped};
+      end
+
+      tq_csa_tree #(
+          .ROWS  (PAIR_ROWS),
+          .WIDTH (IR_W),
+          .LEVELS(PAIR_LEVELS)
+      ) u_first_csa (
+          .rows (terms[0+:3*IR_W]),
+          .sum  (first_sum),
+          .carry(first_carry)
+      );
+
+      tq_csa_tree #(
+          .ROWS  (PAIR_ROWS),
+          .WIDTH (IR_W),
+          .LEVELS(PAIR_LEVELS)
+      ) u_csa (
+          .rows ({terms[3*IR_W+:IR_W] | IROW_FLIPS, first_carry | ONE, first_sum}),
+          .sum  (row_sum),
+          .carry(row_carry)
+      );
+
+      tq_add_prefix #(
+          .WIDTH (IR_W),
+          .LEVELS(IR_ADD_LEVELS)
+      ) u_add (
+          .a  (row_sum),
+          .b  (row_carry | ONE),
+          .sum(luma_ir)
+      );
+
+      if (i < 4) begin : g_chroma
+        localparam integer FIRST = 2 * (i / 2);
+        localparam [0:0] DIFF = (i % 2) != 0;
+        wire [TQ_LEV_BITS-1:0] first = lev_p9[FIRST*TQ_LEV_BITS+:TQ_LEV_BITS] ^ LEV_SIGN;
+        wire [TQ_LEV_BITS-1:0] second = lev_p9[(FIRST+1)*TQ_LEV_BITS+:TQ_LEV_BITS] ^ LEV_SIGN;
+        wire [PAIR_ROWS*IR_W-1:0] pair = {
+          IR_PAIR_FLIPS | {{(IR_W - 1) {1'b0}}, DIFF},
+          {{(IR_W - TQ_LEV_BITS) {1'b0}}, DIFF ? ~second : second},
+          {{(IR_W - TQ_LEV_BITS) {1'b0}}, first}
+        };
+        wire [IR_W-1:0] pair_sum;
+        wire [IR_W-1:0] pair_carry;
+        wire [IR_W-1:0] chroma_ir;
+
+        tq_csa_tree #(
+            .ROWS  (PAIR_ROWS),
+            .WIDTH (IR_W),
+            .LEVELS(PAIR_LEVELS)
+        ) u_pair_csa (
+            .rows (pair),
+            .sum  (pair_sum),
+            .carry(pair_carry)
+        );
+
+        tq_add_prefix #(
+            .WIDTH (IR_W),
+            .LEVELS(IR_ADD_LEVELS)
+        ) u_pair_add (
+            .a  (pair_sum),
+            .b  (pair_carry),
+            .sum(chroma_ir)
+        );
+
+        always @(posedge clk) begin
+          ir_p10[i*IR_W+:IR_W] <= chroma_p9 ? chroma_ir : luma_ir;
+        end
+      end else begin : g_luma
+        always @(posedge clk) begin
+          ir_p10[i*IR_W+:IR_W] <= luma_ir & {IR_W{!chroma_p9}};
+        end
+      end
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // Stage 11: second inverse Hadamard pass
