@@ -34,8 +34,8 @@ module tq_tqr_inv (
   localparam integer DIFF_W = TQ_PIX_BITS + 1;  // rec - src, signed
   localparam [COEF_W-1:0] COEF_MAX = 16'h7FFF;
   localparam [COEF_W-1:0] COEF_MIN = 16'h8000;
-  localparam integer ROW_ROWS = 5;  // four terms and the +1s of the negated ones
-  localparam integer ROW_LEVELS = 3;  // 5 rows to 2
+  localparam integer ROW_ROWS = 3;  // one 3:2 row
+  localparam integer ROW_LEVELS = 1;
   localparam integer ROW_ADD_LEVELS = 5;  // covers 18 bits
   // Flipping the sign bit of a word w of 16 bits gives w + 2^15, so the four
   // flipped terms of a row output take 4 x 2^15 off, modulo 2^18.
@@ -269,7 +269,10 @@ module tq_tqr_inv (
   // Each output adds its four terms, b or d halved where the transform takes
   // them so, in carry-save form and then in one prefix adder. The sign bit of
   // each term is flipped and a constant makes up for the flips, so that the
-  // clipped coefficients drive no sign extension.
+  // clipped coefficients drive no sign extension. Three terms go through one
+  // 3:2 row and the fourth through a second, which holds the output to two
+  // full-adder levels. The +1s of the two negated terms sit in bit 0 of each
+  // carry word, which the 3:2 rows leave free.
   wire [N*COEF_W-1:0] coef;
 
   generate
@@ -290,8 +293,10 @@ module tq_tqr_inv (
       localparam [3:0] NEG = (OUT == 0) ? 4'b0000 : (OUT == 1) ? 4'b1100 :
           (OUT == 2) ? 4'b0110 : 4'b1010;
       localparam [3:0] HALF = (OUT == 1 || OUT == 2) ? 4'b0010 : 4'b1000;
-      localparam [ROW_W-1:0] ONES = (OUT == 0) ? 18'd0 : 18'd2;
-      wire [ROW_ROWS*ROW_W-1:0] terms;
+      localparam [ROW_W-1:0] ONE = (OUT == 0) ? 18'd0 : 18'd1;
+      wire [4*ROW_W-1:0] terms;
+      wire [ROW_W-1:0] first_sum;
+      wire [ROW_W-1:0] first_carry;
       wire [ROW_W-1:0] row_sum;
       wire [ROW_W-1:0] row_carry;
       wire [ROW_W-1:0] row;
@@ -304,14 +309,22 @@ module tq_tqr_inv (
         assign terms[j*ROW_W+:ROW_W] = {{(ROW_W - COEF_W) {1'b0}}, NEG[j] ? ~flipped : flipped};
       end
 
-      assign terms[4*ROW_W+:ROW_W] = ROW_FLIPS | ONES;
+      tq_csa_tree #(
+          .ROWS  (ROW_ROWS),
+          .WIDTH (ROW_W),
+          .LEVELS(ROW_LEVELS)
+      ) u_first_csa (
+          .rows (terms[0+:3*ROW_W]),
+          .sum  (first_sum),
+          .carry(first_carry)
+      );
 
       tq_csa_tree #(
           .ROWS  (ROW_ROWS),
           .WIDTH (ROW_W),
           .LEVELS(ROW_LEVELS)
       ) u_csa (
-          .rows (terms),
+          .rows ({terms[3*ROW_W+:ROW_W] | ROW_FLIPS, first_carry | ONE, first_sum}),
           .sum  (row_sum),
           .carry(row_carry)
       );
@@ -321,7 +334,7 @@ module tq_tqr_inv (
           .LEVELS(ROW_ADD_LEVELS)
       ) u_add (
           .a  (row_sum),
-          .b  (row_carry),
+          .b  (row_carry | ONE),
           .sum(row)
       );
 
