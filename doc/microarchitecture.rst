@@ -782,9 +782,9 @@ and the clip selects -src or 255 - src in its place, so the SSD squares a
 registered difference. tq_cost reads the source block from the buffer in
 issue stage 1 and registers it for the TQR and SATD inputs. The buffer's
 stage-2 slot changes only between MBs, so the early read sees the same MB.
-The second inverse Hadamard pass of the DC path adds its four terms per lane
-in carry-save form and then in one prefix adder, and the luma clip has a
-stage of its own. The DC path also registers the collected coefficients
+Both inverse Hadamard passes of the DC path add the terms of each lane in
+carry-save form and then in one prefix adder, and the luma clip has a stage
+of its own. The DC path also registers the collected coefficients
 before its first pass, because the completing block's own coefficient reaches
 them through the collector bypass. The dequantized DC product is summed in two
 stages, the low 22 bits and then the high bits, and the store holds each result
