@@ -31,7 +31,6 @@ module tq_tqr_inv (
   localparam integer ROW_W = 18;
   localparam integer COL_W = 20;
   localparam integer SUM_W = COL_W + 1;
-  localparam integer SUM_ADD_LEVELS = 5;  // covers 21 bits
   localparam integer DIFF_W = TQ_PIX_BITS + 1;  // rec - src, signed
   localparam [COEF_W-1:0] COEF_MAX = 16'h7FFF;
   localparam [COEF_W-1:0] COEF_MIN = 16'h8000;
@@ -399,36 +398,16 @@ module tq_tqr_inv (
           {{(SUM_W - 14) {1'b0}}, pred_p9[i*TQ_PIX_BITS+:TQ_PIX_BITS], RES_ROUND}
       );
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [SUM_W-1:0] total;  // low six bits rounded off
+      wire signed [SUM_W-1:0] total = $signed({h[COL_W-1], h}) + base;  // low six bits rounded off
       /* verilator lint_on UNUSEDSIGNAL */
-
-      tq_add_prefix #(
-          .WIDTH (SUM_W),
-          .LEVELS(SUM_ADD_LEVELS)
-      ) u_rec_add (
-          .a  ({h[COL_W-1], h}),
-          .b  (base),
-          .sum(total)
-      );
-
       wire signed [SUM_W-7:0] pixel = $signed(total[SUM_W-1:6]);
 
       wire signed [SUM_W-1:0] offset = $signed(
           {{(SUM_W - 6 - DIFF_W) {offset_p9[i*DIFF_W+DIFF_W-1]}}, offset_p9[i*DIFF_W+:DIFF_W], RES_ROUND}
       );
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [SUM_W-1:0] diff_total;
+      wire signed [SUM_W-1:0] diff_total = $signed({h[COL_W-1], h}) + offset;
       /* verilator lint_on UNUSEDSIGNAL */
-
-      tq_add_prefix #(
-          .WIDTH (SUM_W),
-          .LEVELS(SUM_ADD_LEVELS)
-      ) u_diff_add (
-          .a  ({h[COL_W-1], h}),
-          .b  (offset),
-          .sum(diff_total)
-      );
-
       wire under = pixel[SUM_W-7];
       wire in_range = ~|pixel[SUM_W-7:TQ_PIX_BITS];
       wire over = !under && !in_range;
