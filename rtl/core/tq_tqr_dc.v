@@ -107,19 +107,19 @@ module tq_tqr_dc (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_p4  <= 1'b0;
-      valid_p5  <= 1'b0;
-      valid_p6  <= 1'b0;
-      valid_p7  <= 1'b0;
-      valid_p8  <= 1'b0;
-      valid_p9  <= 1'b0;
+      valid_p4 <= 1'b0;
+      valid_p5 <= 1'b0;
+      valid_p6 <= 1'b0;
+      valid_p7 <= 1'b0;
+      valid_p8 <= 1'b0;
+      valid_p9 <= 1'b0;
     end else begin
-      valid_p4  <= go;
-      valid_p5  <= valid_p4;
-      valid_p6  <= valid_p5;
-      valid_p7  <= valid_p6;
-      valid_p8  <= valid_p7;
-      valid_p9  <= valid_p8;
+      valid_p4 <= go;
+      valid_p5 <= valid_p4;
+      valid_p6 <= valid_p5;
+      valid_p7 <= valid_p6;
+      valid_p8 <= valid_p7;
+      valid_p9 <= valid_p8;
     end
   end
 

@@ -168,11 +168,11 @@ module tq_tqr_dc_inv (
           (OUT == 2) ? 4'b0110 : 4'b1010;
       localparam [IR_W-1:0] ONE = (OUT == 0) ? 18'd0 : 18'd1;
       wire [4*IR_W-1:0] terms;
-      wire [IR_W-1:0] first_sum;
-      wire [IR_W-1:0] first_carry;
-      wire [IR_W-1:0] row_sum;
-      wire [IR_W-1:0] row_carry;
-      wire [IR_W-1:0] luma_ir;
+      wire [  IR_W-1:0] first_sum;
+      wire [  IR_W-1:0] first_carry;
+      wire [  IR_W-1:0] row_sum;
+      wire [  IR_W-1:0] row_carry;
+      wire [  IR_W-1:0] luma_ir;
 
       for (j = 0; j < 4; j = j + 1) begin : g_term
         wire [TQ_LEV_BITS-1:0] flipped = lev_p9[(4*LINE+j)*TQ_LEV_BITS+:TQ_LEV_BITS] ^ LEV_SIGN;
@@ -270,11 +270,11 @@ module tq_tqr_dc_inv (
           (ROW == 2) ? 4'b0110 : 4'b1010;
       localparam [IC_W-1:0] ONE = (ROW == 0) ? 20'd0 : 20'd1;
       wire [4*IC_W-1:0] terms;
-      wire [IC_W-1:0] first_sum;
-      wire [IC_W-1:0] first_carry;
-      wire [IC_W-1:0] col_sum;
-      wire [IC_W-1:0] col_carry;
-      wire [IC_W-1:0] luma_ic;
+      wire [  IC_W-1:0] first_sum;
+      wire [  IC_W-1:0] first_carry;
+      wire [  IC_W-1:0] col_sum;
+      wire [  IC_W-1:0] col_carry;
+      wire [  IC_W-1:0] luma_ic;
 
       for (j = 0; j < 4; j = j + 1) begin : g_term
         wire [IR_W-1:0] flipped = ir_p10[(COL+4*j)*IR_W+:IR_W] ^ IR_SIGN;

@@ -295,11 +295,11 @@ module tq_tqr_inv (
       localparam [3:0] HALF = (OUT == 1 || OUT == 2) ? 4'b0010 : 4'b1000;
       localparam [ROW_W-1:0] ONE = (OUT == 0) ? 18'd0 : 18'd1;
       wire [4*ROW_W-1:0] terms;
-      wire [ROW_W-1:0] first_sum;
-      wire [ROW_W-1:0] first_carry;
-      wire [ROW_W-1:0] row_sum;
-      wire [ROW_W-1:0] row_carry;
-      wire [ROW_W-1:0] row;
+      wire [  ROW_W-1:0] first_sum;
+      wire [  ROW_W-1:0] first_carry;
+      wire [  ROW_W-1:0] row_sum;
+      wire [  ROW_W-1:0] row_carry;
+      wire [  ROW_W-1:0] row;
 
       for (j = 0; j < 4; j = j + 1) begin : g_term
         wire [COEF_W-1:0] x = coef[(4*LINE+j)*COEF_W+:COEF_W];
