@@ -32,6 +32,8 @@ module tq_tqr_dc_inv (
   localparam integer IR_W = 18;  // inverse, first pass
   localparam integer IC_W = 20;  // inverse, second pass
   localparam integer IR_ADD_LEVELS = 5;  // covers 18 bits
+  localparam integer ICOL_ROWS = 5;  // four terms and the +1s of the negated ones
+  localparam integer ICOL_LEVELS = 3;  // 5 rows to 2
   localparam integer ICOL_ADD_LEVELS = 5;  // covers 20 bits
   localparam integer PAIR_ROWS = 3;  // two terms and a +1
   localparam integer PAIR_LEVELS = 1;
@@ -256,10 +258,9 @@ module tq_tqr_dc_inv (
   // ---------------------------------------------------------------------------
   // Stage 11: second inverse Hadamard pass
   // ---------------------------------------------------------------------------
-  // The column pass takes its four terms through two 3:2 rows and one prefix
-  // adder, with the sign bits and the +1s handled as in stage 10. The luma
-  // clip waits for stage 12, which the schedule of the result store leaves
-  // room for.
+  // The column pass adds four terms in carry-save form and then in one prefix
+  // adder, with the sign bits flipped as in stage 5. The luma clip waits for
+  // stage 12, which the schedule of the result store leaves room for.
   reg [N*IC_W-1:0] ic_p11;
 
   generate
@@ -268,13 +269,11 @@ module tq_tqr_dc_inv (
       localparam integer ROW = i / 4;
       localparam [3:0] NEG = (ROW == 0) ? 4'b0000 : (ROW == 1) ? 4'b1100 :
           (ROW == 2) ? 4'b0110 : 4'b1010;
-      localparam [IC_W-1:0] ONE = (ROW == 0) ? 20'd0 : 20'd1;
-      wire [4*IC_W-1:0] terms;
-      wire [  IC_W-1:0] first_sum;
-      wire [  IC_W-1:0] first_carry;
-      wire [  IC_W-1:0] col_sum;
-      wire [  IC_W-1:0] col_carry;
-      wire [  IC_W-1:0] luma_ic;
+      localparam [IC_W-1:0] ONES = (ROW == 0) ? 20'd0 : 20'd2;
+      wire [ICOL_ROWS*IC_W-1:0] terms;
+      wire [IC_W-1:0] col_sum;
+      wire [IC_W-1:0] col_carry;
+      wire [IC_W-1:0] luma_ic;
 
       for (j = 0; j < 4; j = j + 1) begin : g_term
         wire [IR_W-1:0] flipped = ir_p10[(COL+4*j)*IR_W+:IR_W] ^ IR_SIGN;
@@ -282,22 +281,14 @@ module tq_tqr_dc_inv (
         assign terms[j*IC_W+:IC_W] = {{(IC_W - IR_W) {1'b0}}, NEG[j] ? ~flipped : flipped};
       end
 
-      tq_csa_tree #(
-          .ROWS  (PAIR_ROWS),
-          .WIDTH (IC_W),
-          .LEVELS(PAIR_LEVELS)
-      ) u_first_csa (
-          .rows (terms[0+:3*IC_W]),
-          .sum  (first_sum),
-          .carry(first_carry)
-      );
+      assign terms[4*IC_W+:IC_W] = ICOL_FLIPS | ONES;
 
       tq_csa_tree #(
-          .ROWS  (PAIR_ROWS),
+          .ROWS  (ICOL_ROWS),
           .WIDTH (IC_W),
-          .LEVELS(PAIR_LEVELS)
+          .LEVELS(ICOL_LEVELS)
       ) u_csa (
-          .rows ({terms[3*IC_W+:IC_W] | ICOL_FLIPS, first_carry | ONE, first_sum}),
+          .rows (terms),
           .sum  (col_sum),
           .carry(col_carry)
       );
@@ -307,7 +298,7 @@ module tq_tqr_dc_inv (
           .LEVELS(ICOL_ADD_LEVELS)
       ) u_add (
           .a  (col_sum),
-          .b  (col_carry | ONE),
+          .b  (col_carry),
           .sum(luma_ic)
       );
 
