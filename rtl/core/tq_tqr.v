@@ -57,6 +57,7 @@ module tq_tqr (
   localparam integer QDIV_W = 4;
   localparam integer DC_W = 13;
   localparam integer DIFF_W = TQ_PIX_BITS + 1;
+  localparam integer LS3_W = TQ_LS_BITS + 2;
 
   // block input
   input wire clk;
@@ -140,10 +141,12 @@ module tq_tqr (
   reg [TAG_W-1:0] tag_p8;
   reg [TAG_W-1:0] tag_p9;
   reg [TAG_W-1:0] tag_p10;
+  reg comp_p3;
 
   wire pass2_p1 = ctl_p1[C_PASS2];
   wire two_pass_p1 = ctl_p1[C_LUMA] || ctl_p1[C_CHROMA];
   wire pass2_p6 = ctl_p6[C_PASS2];
+  wire two_pass_p2 = ctl_p2[C_LUMA] || ctl_p2[C_CHROMA];
   wire two_pass_p3 = ctl_p3[C_LUMA] || ctl_p3[C_CHROMA];
   wire two_pass_p6 = ctl_p6[C_LUMA] || ctl_p6[C_CHROMA];
 
@@ -177,6 +180,7 @@ module tq_tqr (
     ctl_p1  <= {in_tag, in_pass2, in_luma, in_chroma, in_slot, in_blk, qdiv};
     ctl_p2  <= ctl_p1;
     ctl_p3  <= ctl_p2;
+    comp_p3 <= ctl_p2[C_CHROMA] && ctl_p2[C_BLK+2];
     ctl_p4  <= ctl_p3;
     ctl_p5  <= ctl_p4;
     ctl_p6  <= ctl_p5;
@@ -215,6 +219,9 @@ module tq_tqr (
       .pred_rd_blk  (in_blk),
       .pred_rd_data (stored_pred),
       .col_next_slot(ctl_p2[C_SLOT]),
+      .col_next_en  (valid_p2 && !ctl_p2[C_PASS2] && two_pass_p2),
+      .col_next_blk (ctl_p2[C_BLK+:4]),
+      .col_lead_slot(ctl_p1[C_SLOT]),
       .col_en       (valid_p3 && !ctl_p3[C_PASS2] && two_pass_p3),
       .col_chroma   (ctl_p3[C_CHROMA]),
       .col_slot     (ctl_p3[C_SLOT]),
@@ -240,6 +247,8 @@ module tq_tqr (
   wire [7:0] round_p3;
   wire [TQ_BLKLEV_W-1:0] lev_p5;
   wire [TQ_BLKLEV_W-1:0] ls_p5;
+  wire [16*LS3_W-1:0] ls3_p5;
+  wire [TQ_BLKLEV_W-1:0] ls_neg_p5;
   wire [TQ_BLK_W-1:0] pred_p5;
   wire [TQ_BLK_W-1:0] src_p5;
 
@@ -261,6 +270,8 @@ module tq_tqr (
       .round_p3   (round_p3),
       .lev_p5     (lev_p5),
       .ls_p5      (ls_p5),
+      .ls3_p5     (ls3_p5),
+      .ls_neg_p5  (ls_neg_p5),
       .pred_p5    (pred_p5),
       .src_p5     (src_p5)
   );
@@ -274,7 +285,7 @@ module tq_tqr (
       .go          (col_full),
       .go_chroma   (ctl_p3[C_CHROMA]),
       .go_slot     (ctl_p3[C_SLOT]),
-      .go_comp     (ctl_p3[C_CHROMA] && ctl_p3[C_BLK+2]),
+      .go_comp     (comp_p3),
       .go_tag      (ctl_p3[C_TAG+:TAG_W]),
       .go_qdiv     (ctl_p3[C_QDIV+:QDIV_W]),
       .go_round    (round_p3),
@@ -300,6 +311,8 @@ module tq_tqr (
       .clk      (clk),
       .lev_p5   (lev_p5),
       .ls_p5    (ls_p5),
+      .ls3_p5   (ls3_p5),
+      .ls_neg_p5(ls_neg_p5),
       .pred_p5  (pred_p5),
       .src_p5   (src_p5),
       .qdiv_p5  (ctl_p5[C_QDIV+:QDIV_W]),
