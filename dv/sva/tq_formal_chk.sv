@@ -26,12 +26,9 @@ module tq_regs_dq_formal_chk (
     input logic [ 1:0] pre_dq_qid,
     input logic        out_dq_retire,
     input logic [ 1:0] out_dq_qid,
-    input logic [ 2:0] drop_stream,
-    input logic [ 3:0] drop_tag,
-    input logic        drop_last,
-    input logic [ 2:0] retire_stream,
-    input logic [ 3:0] retire_tag,
-    input logic        retire_last,
+    input logic [11:0] entry_streams,
+    input logic [15:0] entry_tags,
+    input logic [ 3:0] entry_lasts,
     input logic [ 3:0] dq_valid,
     input logic [15:0] dq_bank_ref,
     input logic [ 1:0] rd_qid,
@@ -128,12 +125,17 @@ module tq_regs_dq_formal_chk (
   end
 
   logic [FIELDS_W-1:0] rd_model;
-  logic [      ID_W:0] drop_model;
-  logic [      ID_W:0] retire_model;
+  logic [ ENTRIES-1:0] entry_id_match;
 
-  assign rd_model     = model_fields[rd_qid];
-  assign drop_model   = {model_fields[pre_dq_qid][FIELDS_W-1-:ID_W], model_last[pre_dq_qid]};
-  assign retire_model = {model_fields[out_dq_qid][FIELDS_W-1-:ID_W], model_last[out_dq_qid]};
+  assign rd_model = model_fields[rd_qid];
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      entry_id_match[e] = !model_valid[e] ||
+          {entry_streams[3*e+:3], entry_tags[4*e+:4], entry_lasts[e]} ==
+          {model_fields[e][FIELDS_W-1-:ID_W], model_last[e]};
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Properties
@@ -151,13 +153,9 @@ module tq_regs_dq_formal_chk (
   f_dq_read_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
       !model_valid[rd_qid] || rd_fields == rd_model);
-  f_dq_drop_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !pre_dq_drop || !model_valid[pre_dq_qid] || {drop_stream, drop_tag, drop_last} == drop_model);
-  f_dq_retire_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !out_dq_retire || !model_valid[out_dq_qid] ||
-      {retire_stream, retire_tag, retire_last} == retire_model);
+  // stream, tag and last flag of every live entry, which the releases select from
+  f_dq_entry_ids :
+  assert property (@(posedge clk) disable iff (!rst_n) &entry_id_match);
 
   // bank reference tracking
   f_dq_bank_ref :
@@ -186,12 +184,9 @@ bind tq_regs_dq tq_regs_dq_formal_chk u_tq_regs_dq_formal_chk (
     .pre_dq_qid   (pre_dq_qid),
     .out_dq_retire(out_dq_retire),
     .out_dq_qid   (out_dq_qid),
-    .drop_stream  (drop_stream),
-    .drop_tag     (drop_tag),
-    .drop_last    (drop_last),
-    .retire_stream(retire_stream),
-    .retire_tag   (retire_tag),
-    .retire_last  (retire_last),
+    .entry_streams(entry_streams),
+    .entry_tags   (entry_tags),
+    .entry_lasts  (entry_lasts),
     .dq_valid     (dq_valid),
     .dq_bank_ref  (dq_bank_ref),
     .rd_qid       (rd_qid),

@@ -417,12 +417,9 @@ module tq_regs (
   // descriptor queue
   wire alloc_valid = pre_desc_valid && !desc_drop;
   wire [1:0] alloc_qid;
-  wire [2:0] drop_stream;
-  wire [3:0] drop_tag;
-  wire drop_last;
-  wire [2:0] retire_stream;
-  wire [3:0] retire_tag;
-  wire retire_last;
+  wire [11:0] entry_streams;
+  wire [15:0] entry_tags;
+  wire [3:0] entry_lasts;
   wire [1:0] fetch_qid;
   wire [2:0] entry_stream;
   wire [3:0] entry_tag;
@@ -457,12 +454,9 @@ module tq_regs (
       .pre_dq_qid   (pre_dq_qid),
       .out_dq_retire(out_dq_retire),
       .out_dq_qid   (out_dq_qid),
-      .drop_stream  (drop_stream),
-      .drop_tag     (drop_tag),
-      .drop_last    (drop_last),
-      .retire_stream(retire_stream),
-      .retire_tag   (retire_tag),
-      .retire_last  (retire_last),
+      .entry_streams(entry_streams),
+      .entry_tags   (entry_tags),
+      .entry_lasts  (entry_lasts),
       .dq_valid     (dq_valid),
       .dq_bank_ref  (bank_ref),
       .rd_qid       (fetch_qid),
@@ -582,14 +576,13 @@ module tq_regs (
       .pre_abort_valid   (pre_abort_valid),
       .pre_abort_stream  (pre_abort_stream),
       .pre_abort_tag     (pre_abort_tag),
+      .entry_streams     (entry_streams),
+      .entry_tags        (entry_tags),
+      .entry_lasts       (entry_lasts),
       .pre_dq_drop       (pre_dq_drop),
-      .drop_stream       (drop_stream),
-      .drop_tag          (drop_tag),
-      .drop_last         (drop_last),
+      .pre_dq_qid        (pre_dq_qid),
       .out_dq_retire     (out_dq_retire),
-      .retire_stream     (retire_stream),
-      .retire_tag        (retire_tag),
-      .retire_last       (retire_last),
+      .out_dq_qid        (out_dq_qid),
       .pic_open          (pic_open),
       .abort_ignored     (abort_ignored),
       .regs_abort_ack    (regs_abort_ack),

@@ -23,12 +23,9 @@ module tq_regs_dq (
     pre_dq_qid,
     out_dq_retire,
     out_dq_qid,
-    drop_stream,
-    drop_tag,
-    drop_last,
-    retire_stream,
-    retire_tag,
-    retire_last,
+    entry_streams,
+    entry_tags,
+    entry_lasts,
     dq_valid,
     dq_bank_ref,
     rd_qid,
@@ -76,12 +73,9 @@ module tq_regs_dq (
   input wire [1:0] pre_dq_qid;
   input wire out_dq_retire;
   input wire [1:0] out_dq_qid;
-  output wire [TQ_STREAM_W-1:0] drop_stream;
-  output wire [TQ_TAG_W-1:0] drop_tag;
-  output wire drop_last;
-  output wire [TQ_STREAM_W-1:0] retire_stream;
-  output wire [TQ_TAG_W-1:0] retire_tag;
-  output wire retire_last;
+  output reg [ENTRIES*TQ_STREAM_W-1:0] entry_streams;
+  output reg [ENTRIES*TQ_TAG_W-1:0] entry_tags;
+  output reg [ENTRIES-1:0] entry_lasts;
 
   // state
   output wire [3:0] dq_valid;
@@ -197,29 +191,32 @@ module tq_regs_dq (
     end
   end
 
-  assign dq_valid      = valid_q;
-  assign dq_bank_ref   = bank_ref;
+  assign dq_valid    = valid_q;
+  assign dq_bank_ref = bank_ref;
 
   // ---------------------------------------------------------------------------
   // Read ports
   // ---------------------------------------------------------------------------
-  assign drop_stream   = stream_q[pre_dq_qid];
-  assign drop_tag      = tag_q[pre_dq_qid];
-  assign drop_last     = last_q[pre_dq_qid];
-  assign retire_stream = stream_q[out_dq_qid];
-  assign retire_tag    = tag_q[out_dq_qid];
-  assign retire_last   = last_q[out_dq_qid];
+  // Every entry goes out from its flops, because a release names its entry late in the
+  // cycle and the picture records compare all entries ahead of that select.
+  always @(*) begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      entry_streams[i*TQ_STREAM_W+:TQ_STREAM_W] = stream_q[i];
+      entry_tags[i*TQ_TAG_W+:TQ_TAG_W]          = tag_q[i];
+      entry_lasts[i]                            = last_q[i];
+    end
+  end
 
-  assign rd_stream     = stream_q[rd_qid];
-  assign rd_tag        = tag_q[rd_qid];
-  assign rd_mbx        = mbx_q[rd_qid];
-  assign rd_mby        = mby_q[rd_qid];
-  assign rd_slice      = slice_q[rd_qid];
-  assign rd_bank       = bank_q[rd_qid];
-  assign rd_gen        = gen_q[rd_qid];
-  assign rd_qp         = qp_q[rd_qid];
-  assign rd_ptype      = ptype_q[rd_qid];
-  assign rd_width      = width_q[rd_qid];
-  assign rd_height     = height_q[rd_qid];
+  assign rd_stream = stream_q[rd_qid];
+  assign rd_tag    = tag_q[rd_qid];
+  assign rd_mbx    = mbx_q[rd_qid];
+  assign rd_mby    = mby_q[rd_qid];
+  assign rd_slice  = slice_q[rd_qid];
+  assign rd_bank   = bank_q[rd_qid];
+  assign rd_gen    = gen_q[rd_qid];
+  assign rd_qp     = qp_q[rd_qid];
+  assign rd_ptype  = ptype_q[rd_qid];
+  assign rd_width  = width_q[rd_qid];
+  assign rd_height = height_q[rd_qid];
 
 endmodule

@@ -15,14 +15,13 @@ module tq_regs_pic (
     pre_abort_valid,
     pre_abort_stream,
     pre_abort_tag,
+    entry_streams,
+    entry_tags,
+    entry_lasts,
     pre_dq_drop,
-    drop_stream,
-    drop_tag,
-    drop_last,
+    pre_dq_qid,
     out_dq_retire,
-    retire_stream,
-    retire_tag,
-    retire_last,
+    out_dq_qid,
     pic_open,
     abort_ignored,
     regs_abort_ack,
@@ -33,6 +32,9 @@ module tq_regs_pic (
 );
 
   `include "tq_defs.vh"
+
+  localparam integer ENTRIES = 4;
+  localparam integer QID_W = 2;
 
   // ---------------------------------------------------------------------------
   // Ports
@@ -54,15 +56,14 @@ module tq_regs_pic (
   input wire [TQ_STREAM_W-1:0] pre_abort_stream;
   input wire [TQ_TAG_W-1:0] pre_abort_tag;
 
-  // queue releases
+  // queue entries and releases
+  input wire [ENTRIES*TQ_STREAM_W-1:0] entry_streams;
+  input wire [ENTRIES*TQ_TAG_W-1:0] entry_tags;
+  input wire [ENTRIES-1:0] entry_lasts;
   input wire pre_dq_drop;
-  input wire [TQ_STREAM_W-1:0] drop_stream;
-  input wire [TQ_TAG_W-1:0] drop_tag;
-  input wire drop_last;
+  input wire [QID_W-1:0] pre_dq_qid;
   input wire out_dq_retire;
-  input wire [TQ_STREAM_W-1:0] retire_stream;
-  input wire [TQ_TAG_W-1:0] retire_tag;
-  input wire retire_last;
+  input wire [QID_W-1:0] out_dq_qid;
 
   // picture state and accepted aborts
   output wire [TQ_STREAMS-1:0] pic_open;
@@ -74,6 +75,7 @@ module tq_regs_pic (
   output wire [TQ_GEN_W-1:0] regs_abort_gen;
 
   integer s;
+  integer e;
 
   // ---------------------------------------------------------------------------
   // Current and previous picture per stream
@@ -115,26 +117,35 @@ module tq_regs_pic (
   // ---------------------------------------------------------------------------
   // Open and close
   // ---------------------------------------------------------------------------
-  // the last MB leaving, or an abort, closes its picture
-  reg [TQ_STREAMS-1:0] close_cur;
-  reg [TQ_STREAMS-1:0] close_prev;
-  reg drop_prev;
-  reg retire_prev;
+  // The last MB of each queue entry is compared with both pictures of its stream from flops,
+  // so the late release strobes and entry numbers only select a result.
+  reg [TQ_STREAMS-1:0] entry_cur_hit[0:ENTRIES-1];
+  reg [TQ_STREAMS-1:0] entry_prev_hit[0:ENTRIES-1];
+  reg [TQ_STREAM_W-1:0] entry_stream;
+  reg [TQ_TAG_W-1:0] entry_tag;
 
   always @(*) begin
-    for (s = 0; s < TQ_STREAMS; s = s + 1) begin
-      drop_prev = pre_dq_drop && drop_last && drop_stream == s[2:0] && prev_open_q[s] &&
-          drop_tag == prev_tag_q[s];
-      retire_prev = out_dq_retire && retire_last && retire_stream == s[2:0] && prev_open_q[s] &&
-          retire_tag == prev_tag_q[s];
-      close_prev[s] = drop_prev || retire_prev || (abort_request && abort_prev_hit[s]);
-      close_cur[s] = (abort_request && abort_cur_hit[s]) ||
-          (!drop_prev && pre_dq_drop && drop_last && drop_stream == s[2:0] &&
-           drop_tag == cur_tag_q[s]) ||
-          (!retire_prev && out_dq_retire && retire_last && retire_stream == s[2:0] &&
-           retire_tag == cur_tag_q[s]);
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      entry_stream = entry_streams[e*TQ_STREAM_W+:TQ_STREAM_W];
+      entry_tag = entry_tags[e*TQ_TAG_W+:TQ_TAG_W];
+      for (s = 0; s < TQ_STREAMS; s = s + 1) begin
+        entry_cur_hit[e][s] = entry_lasts[e] && entry_stream == s[2:0] && entry_tag == cur_tag_q[s];
+        entry_prev_hit[e][s] = entry_lasts[e] && entry_stream == s[2:0] && prev_open_q[s] &&
+            entry_tag == prev_tag_q[s];
+      end
     end
   end
+
+  wire [TQ_STREAMS-1:0] drop_cur = {TQ_STREAMS{pre_dq_drop}} & entry_cur_hit[pre_dq_qid];
+  wire [TQ_STREAMS-1:0] drop_prev = {TQ_STREAMS{pre_dq_drop}} & entry_prev_hit[pre_dq_qid];
+  wire [TQ_STREAMS-1:0] retire_cur = {TQ_STREAMS{out_dq_retire}} & entry_cur_hit[out_dq_qid];
+  wire [TQ_STREAMS-1:0] retire_prev = {TQ_STREAMS{out_dq_retire}} & entry_prev_hit[out_dq_qid];
+
+  // the last MB leaving, or an abort, closes its picture
+  wire [TQ_STREAMS-1:0] close_prev = drop_prev | retire_prev |
+      ({TQ_STREAMS{abort_request}} & abort_prev_hit);
+  wire [TQ_STREAMS-1:0] close_cur = ({TQ_STREAMS{abort_request}} & abort_cur_hit) |
+      (~drop_prev & drop_cur) | (~retire_prev & retire_cur);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
