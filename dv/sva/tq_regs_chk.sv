@@ -33,6 +33,9 @@ module tq_regs_chk (
     input logic       hit_scalar,
     input logic       hit_table,
     input logic       wr_abort_q,
+    input logic       wr_scalar_q,
+    input logic       abort_write_q,
+    input logic       scalar_write_q,
     input logic       pre_abort_valid,
     input logic       regs_abort_ack,
     input logic       regs_abort_valid,
@@ -130,8 +133,17 @@ module tq_regs_chk (
   assert property (apb_table_write |-> past_ok && $past(pready && pwrite && !pslverr));
   a_scalar_write_accepted :
   assert property (write_done && hit_scalar |-> past_ok && $past(pready && pwrite && !pslverr));
+  a_scalar_strobe_accepted :
+  assert property (scalar_write_q |-> past_ok && $past(pready && pwrite && !pslverr));
   a_rejected_changes_nothing :
-  assert property (pready && pslverr && pwrite |=> !apb_table_write && !write_done);
+  assert property (pready && pslverr && pwrite |=> !apb_table_write && !write_done &&
+      !scalar_write_q && !abort_write_q);
+
+  // the early strobes stand for the completed write of their target
+  a_abort_strobe :
+  assert property (abort_write_q == (write_done && wr_abort_q));
+  a_scalar_strobe :
+  assert property (scalar_write_q == (write_done && wr_scalar_q));
 
   // ---------------------------------------------------------------------------
   // Descriptor queue

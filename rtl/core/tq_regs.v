@@ -323,6 +323,34 @@ module tq_regs (
   assign pslverr = pslverr_q;
   assign prdata  = prdata_q;
 
+  // ABORT and bank writes
+  // These strobes are formed in the PREADY cycle and equal write_done with their target, so
+  // the abort compare and the bank write enables start at flops of their own.
+  reg abort_write_q;
+  reg scalar_write_q;
+  reg [TQ_BANKS-1:0] scalar_bank_sel_q;
+  reg [BANK_REGS-1:0] scalar_index_sel_q;
+  integer r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_write_q  <= 1'b0;
+      scalar_write_q <= 1'b0;
+    end else begin
+      abort_write_q  <= pready_q && write_ok_q && wr_abort_q;
+      scalar_write_q <= pready_q && write_ok_q && wr_scalar_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (r = 0; r < TQ_BANKS; r = r + 1) begin
+      scalar_bank_sel_q[r] <= (scalar_bank == r[3:0]);
+    end
+    for (r = 0; r < BANK_REGS; r = r + 1) begin
+      scalar_index_sel_q[r] <= (scalar_index == r[3:0]);
+    end
+  end
+
   wire         set_bad_address = done_q && bad_address_q;
   wire         set_write_reject = done_q && write_reject_q;
 
@@ -383,9 +411,9 @@ module tq_regs (
   tq_regs_bank u_bank (
       .clk              (clk),
       .rst_n            (rst_n),
-      .wr_en            (write_done && wr_scalar_q),
-      .wr_bank          (scalar_bank),
-      .wr_index         (scalar_index),
+      .wr_en            (scalar_write_q),
+      .wr_bank_sel      (scalar_bank_sel_q),
+      .wr_index_sel     (scalar_index_sel_q),
       .wr_data          (wdata_q),
       .rd_bank          (scalar_bank),
       .rd_index         (scalar_index),
@@ -570,7 +598,7 @@ module tq_regs (
       .start_drop        (desc_drop),
       .start_tag         (src_desc_tag),
       .stream_gens       (stream_gens),
-      .abort_write       (write_done && wr_abort_q),
+      .abort_write       (abort_write_q),
       .abort_write_stream(wdata_q[ABORT_STREAM_LSB+:TQ_STREAM_W]),
       .abort_write_tag   (wdata_q[ABORT_TAG_LSB+:TQ_TAG_W]),
       .pre_abort_valid   (pre_abort_valid),

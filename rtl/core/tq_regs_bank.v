@@ -5,10 +5,10 @@
 module tq_regs_bank (
     input  wire        clk,
     input  wire        rst_n,
-    // APB write
+    // APB write, bank and register one-hot
     input  wire        wr_en,
-    input  wire [ 3:0] wr_bank,
-    input  wire [ 3:0] wr_index,
+    input  wire [15:0] wr_bank_sel,
+    input  wire [ 8:0] wr_index_sel,
     input  wire [31:0] wr_data,
     // APB read
     input  wire [ 3:0] rd_bank,
@@ -102,28 +102,29 @@ module tq_regs_bank (
         thr1_q[b]      <= 32'd0;
         thr2_q[b]      <= {THR2_W{1'b0}};
       end
-    end else if (wr_en) begin
-      case (wr_index)
-        IDX_PIC_SIZE: begin
-          width_q[wr_bank]  <= wr_data[WIDTH_LSB+:TQ_WIDTH_MB_W];
-          height_q[wr_bank] <= wr_data[HEIGHT_LSB+:TQ_HEIGHT_MB_W];
+    end else begin
+      for (b = 0; b < TQ_BANKS; b = b + 1) begin
+        if (wr_en && wr_bank_sel[b]) begin
+          if (wr_index_sel[IDX_PIC_SIZE]) begin
+            width_q[b]  <= wr_data[WIDTH_LSB+:TQ_WIDTH_MB_W];
+            height_q[b] <= wr_data[HEIGHT_LSB+:TQ_HEIGHT_MB_W];
+          end
+          if (wr_index_sel[IDX_PIC_CTRL]) begin
+            ptype_q[b]     <= wr_data[PTYPE_BIT];
+            policy_q[b]    <= wr_data[POLICY_BIT];
+            qp_q[b]        <= wr_data[QP_LSB+:TQ_QP_W];
+            cb_offset_q[b] <= wr_data[CB_OFFSET_LSB+:OFFSET_W];
+            cr_offset_q[b] <= wr_data[CR_OFFSET_LSB+:OFFSET_W];
+          end
+          if (wr_index_sel[IDX_ROUND]) round_q[b] <= wr_data[ROUND_W-1:0];
+          if (wr_index_sel[IDX_MODEBITS0]) modebits0_q[b] <= wr_data;
+          if (wr_index_sel[IDX_MODEBITS1]) modebits1_q[b] <= wr_data;
+          if (wr_index_sel[IDX_MODEBITS2]) modebits2_q[b] <= wr_data;
+          if (wr_index_sel[IDX_THR0]) thr0_q[b] <= wr_data;
+          if (wr_index_sel[IDX_THR1]) thr1_q[b] <= wr_data;
+          if (wr_index_sel[IDX_THR2]) thr2_q[b] <= wr_data[THR2_W-1:0];
         end
-        IDX_PIC_CTRL: begin
-          ptype_q[wr_bank]     <= wr_data[PTYPE_BIT];
-          policy_q[wr_bank]    <= wr_data[POLICY_BIT];
-          qp_q[wr_bank]        <= wr_data[QP_LSB+:TQ_QP_W];
-          cb_offset_q[wr_bank] <= wr_data[CB_OFFSET_LSB+:OFFSET_W];
-          cr_offset_q[wr_bank] <= wr_data[CR_OFFSET_LSB+:OFFSET_W];
-        end
-        IDX_ROUND:     round_q[wr_bank] <= wr_data[ROUND_W-1:0];
-        IDX_MODEBITS0: modebits0_q[wr_bank] <= wr_data;
-        IDX_MODEBITS1: modebits1_q[wr_bank] <= wr_data;
-        IDX_MODEBITS2: modebits2_q[wr_bank] <= wr_data;
-        IDX_THR0:      thr0_q[wr_bank] <= wr_data;
-        IDX_THR1:      thr1_q[wr_bank] <= wr_data;
-        IDX_THR2:      thr2_q[wr_bank] <= wr_data[THR2_W-1:0];
-        default:       ;
-      endcase
+      end
     end
   end
 

@@ -96,22 +96,33 @@ module tq_regs_pic (
   wire [TQ_STREAM_W-1:0] abort_stream = abort_write ? abort_write_stream : pre_abort_stream;
   wire [TQ_TAG_W-1:0] abort_tag = abort_write ? abort_write_tag : pre_abort_tag;
 
-  // The tag is compared in every stream at once, so the late stage-1 request reaches the
-  // close terms without a select by stream.
-  reg [TQ_STREAMS-1:0] abort_cur_hit;
-  reg [TQ_STREAMS-1:0] abort_prev_hit;
+  // The tag is compared in every stream at once, for both sources apart, so the late
+  // stage-1 request and the write strobe only pick a result.
+  reg [TQ_STREAMS-1:0] write_cur_hit;
+  reg [TQ_STREAMS-1:0] write_prev_hit;
+  reg [TQ_STREAMS-1:0] internal_cur_hit;
+  reg [TQ_STREAMS-1:0] internal_prev_hit;
 
   always @(*) begin
     for (s = 0; s < TQ_STREAMS; s = s + 1) begin
-      abort_cur_hit[s]  = abort_stream == s[2:0] && cur_open_q[s] && cur_tag_q[s] == abort_tag;
-      abort_prev_hit[s] = abort_stream == s[2:0] && prev_open_q[s] && prev_tag_q[s] == abort_tag;
+      write_cur_hit[s] = abort_write_stream == s[2:0] && cur_open_q[s] &&
+          cur_tag_q[s] == abort_write_tag;
+      write_prev_hit[s] = abort_write_stream == s[2:0] && prev_open_q[s] &&
+          prev_tag_q[s] == abort_write_tag;
+      internal_cur_hit[s] = pre_abort_stream == s[2:0] && cur_open_q[s] &&
+          cur_tag_q[s] == pre_abort_tag;
+      internal_prev_hit[s] = pre_abort_stream == s[2:0] && prev_open_q[s] &&
+          prev_tag_q[s] == pre_abort_tag;
     end
   end
 
-  wire abort_found = |(abort_cur_hit | abort_prev_hit);
-  wire abort_accept = abort_request && abort_found;
+  wire write_found = |(write_cur_hit | write_prev_hit);
+  wire internal_found = |(internal_cur_hit | internal_prev_hit);
+  wire [TQ_STREAMS-1:0] abort_cur_hit = abort_write ? write_cur_hit : internal_cur_hit;
+  wire [TQ_STREAMS-1:0] abort_prev_hit = abort_write ? write_prev_hit : internal_prev_hit;
+  wire abort_accept = abort_write ? write_found : (pre_abort_valid && internal_found);
 
-  assign abort_ignored  = abort_write && !abort_found;
+  assign abort_ignored  = abort_write && !write_found;
   assign regs_abort_ack = abort_internal;
 
   // ---------------------------------------------------------------------------
@@ -220,7 +231,9 @@ module tq_regs_pic (
       abort_gen_q    <= {TQ_GEN_W{1'b0}};
     end else begin
       abort_valid_q <= abort_accept;
-      if (abort_accept) begin
+      // Loaded on every request, not only on an accepted one, to keep the tag compare off
+      // the enables. The fields are read only with the valid flag.
+      if (abort_request) begin
         abort_stream_q <= abort_stream;
         abort_tag_q    <= abort_tag;
         abort_gen_q    <= (abort_internal && held_q) ? held_gen_q : gen_now;
