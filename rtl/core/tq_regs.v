@@ -393,7 +393,8 @@ module tq_regs (
   wire [ 8:0] res_width;
   wire [ 7:0] res_height;
   wire        res_ptype;
-  wire [ 5:0] res_qp;
+  wire [ 5:0] res_qp_even;
+  wire [ 5:0] res_qp_odd;
 
   // bank scalars
   wire [ 3:0] fetch_bank;
@@ -422,7 +423,8 @@ module tq_regs (
       .res_width        (res_width),
       .res_height       (res_height),
       .res_ptype        (res_ptype),
-      .res_qp           (res_qp),
+      .res_qp_even      (res_qp_even),
+      .res_qp_odd       (res_qp_odd),
       .ws_bank          (fetch_bank),
       .ws_bank_policy   (bank_policy),
       .ws_bank_cb_offset(bank_cb_offset),
@@ -437,10 +439,27 @@ module tq_regs (
   );
 
   // QP of the MB, clipped to 0..51
-  wire [7:0] desc_qp_sum = {2'b00, res_qp} + {src_desc_qpd[6], src_desc_qpd};
-  wire desc_qp_low = desc_qp_sum[7];
-  wire desc_qp_high = !desc_qp_sum[7] && desc_qp_sum[6:0] > TQ_QP_MAX[6:0];
-  wire [5:0] desc_qp = desc_qp_low ? 6'd0 : (desc_qp_high ? TQ_QP_MAX[5:0] : desc_qp_sum[5:0]);
+  // Both banks of the stream are summed and clipped, and the bank bit picks one at the end,
+  // so the pending commit is not ahead of the adder.
+  function [5:0] qp_clip;
+    input [5:0] base;
+    input [6:0] delta;
+    reg [7:0] sum;
+    begin
+      sum = {2'b00, base} + {delta[6], delta};
+      if (sum[7]) begin
+        qp_clip = 6'd0;
+      end else if (sum[6:0] > TQ_QP_MAX[6:0]) begin
+        qp_clip = TQ_QP_MAX[5:0];
+      end else begin
+        qp_clip = sum[5:0];
+      end
+    end
+  endfunction
+
+  wire [5:0] desc_qp_even = qp_clip(res_qp_even, src_desc_qpd);
+  wire [5:0] desc_qp_odd = qp_clip(res_qp_odd, src_desc_qpd);
+  wire [5:0] desc_qp = desc_bank_bit ? desc_qp_odd : desc_qp_even;
 
   // descriptor queue
   wire alloc_valid = pre_desc_valid && !desc_drop;

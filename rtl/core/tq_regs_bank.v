@@ -14,12 +14,13 @@ module tq_regs_bank (
     input  wire [ 3:0] rd_bank,
     input  wire [ 3:0] rd_index,
     output reg  [31:0] rd_data,
-    // descriptor resolution
+    // descriptor resolution, QP of both banks of the stream
     input  wire [ 3:0] res_bank,
     output wire [ 8:0] res_width,
     output wire [ 7:0] res_height,
     output wire        res_ptype,
-    output wire [ 5:0] res_qp,
+    output wire [ 5:0] res_qp_even,
+    output wire [ 5:0] res_qp_odd,
     // working-set snapshot
     input  wire [ 3:0] ws_bank,
     output wire        ws_bank_policy,
@@ -162,7 +163,8 @@ module tq_regs_bank (
   assign res_width         = width_q[res_bank];
   assign res_height        = height_q[res_bank];
   assign res_ptype         = ptype_q[res_bank];
-  assign res_qp            = qp_q[res_bank];
+  assign res_qp_even       = qp_q[{res_bank[3:1], 1'b0}];
+  assign res_qp_odd        = qp_q[{res_bank[3:1], 1'b1}];
 
   assign ws_bank_policy    = policy_q[ws_bank];
   assign ws_bank_cb_offset = cb_offset_q[ws_bank];
