@@ -166,7 +166,20 @@ module tq_out (
   reg  [  MK_AW:0] mk_count;
   reg              mk_item;
   wire             mk_pop;
+  reg  [  MK_AW:0] mk_count_next;
   wire [ MK_W-1:0] mk_head = mk_fifo[mk_rd];
+
+  // The count is stepped from flops and the pop, which follows the output ready, only picks
+  // the step.
+  always @(*) begin
+    if (mk_pop == regs_abort_valid) begin
+      mk_count_next = mk_count;
+    end else if (mk_pop) begin
+      mk_count_next = mk_count - 1'b1;
+    end else begin
+      mk_count_next = mk_count + 1'b1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -176,7 +189,7 @@ module tq_out (
     end else begin
       if (regs_abort_valid) mk_wr <= mk_wr + 1'b1;
       if (mk_pop) mk_rd <= mk_rd + 1'b1;
-      mk_count <= mk_count + {{MK_AW{1'b0}}, regs_abort_valid} - {{MK_AW{1'b0}}, mk_pop};
+      mk_count <= mk_count_next;
     end
   end
 
