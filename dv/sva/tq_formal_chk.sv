@@ -511,6 +511,7 @@ module tq_out_formal_chk (
     input logic         pix_act,
     input logic         pix_sent,
     input logic [  5:0] pix_beat,
+    input logic [  3:0] pix_row,
     input logic [  1:0] pix_skid_count,
     input logic         pix_skid_order,
     input logic         pix_second_last
@@ -819,6 +820,10 @@ module tq_out_formal_chk (
       (rec_count != 7'd0 || m_rec_tdata == model_hdr) &&
       (rec_skid_count != 2'd2 || rec_second_last == (rec_count == REC_BEATS - 2))));
 
+  // pool row counted one behind the pixel beat
+  f_out_inv_pix_row :
+  assert property (@(posedge clk) disable iff (!rst_n) pix_row == pix_beat[3:0] - 4'd1);
+
   // pixel path of an MB
   f_out_inv_pix_beats :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -900,6 +905,7 @@ bind tq_out tq_out_formal_chk u_tq_out_formal_chk (
     .pix_act          (pix_act),
     .pix_sent         (pix_sent),
     .pix_beat         (pix_beat),
+    .pix_row          (pix_row),
     .pix_skid_count   (pix_skid_count),
     .pix_skid_order   (1'b1),
     .pix_second_last  (pix_spare_last)

@@ -81,6 +81,7 @@ module tq_out (
   localparam [BEAT_W-1:0] PB_LUMA0 = 6'd1;
   localparam [BEAT_W-1:0] PB_CHROMA0 = 6'd17;
   localparam [BEAT_W-1:0] PB_LAST = TQ_PIX_BEATS[BEAT_W-1:0] - 1'b1;
+  localparam [3:0] PIX_ROW_START = 4'd0 - PB_LUMA0[3:0];
 
   input wire clk;
   input wire rst_n;
@@ -231,6 +232,7 @@ module tq_out (
   reg [TQ_REC_W-1:0] mvd;
   reg [BEAT_W-1:0] rec_beat;
   reg [BEAT_W-1:0] pix_beat;
+  reg [3:0] pix_row;
 
   // An MB of the aborted picture is dropped while neither packet has issued a beat
   wire                abort_hit = regs_abort_valid && busy && !mk_item &&
@@ -263,6 +265,7 @@ module tq_out (
       pix_sent      <= 1'b0;
       rec_beat      <= {BEAT_W{1'b0}};
       pix_beat      <= {BEAT_W{1'b0}};
+      pix_row       <= PIX_ROW_START;
       qid           <= {QID_W{1'b0}};
       lbuf          <= {BUF_W{1'b0}};
       cbuf          <= {BUF_W{1'b0}};
@@ -286,6 +289,7 @@ module tq_out (
         pix_sent <= 1'b0;
         rec_beat <= {BEAT_W{1'b0}};
         pix_beat <= {BEAT_W{1'b0}};
+        pix_row  <= PIX_ROW_START;
       end else if (take) begin
         busy     <= 1'b1;
         mk_item  <= 1'b0;
@@ -295,6 +299,7 @@ module tq_out (
         pix_sent <= 1'b0;
         rec_beat <= {BEAT_W{1'b0}};
         pix_beat <= {BEAT_W{1'b0}};
+        pix_row  <= PIX_ROW_START;
         qid      <= cost_h_qid;
         lbuf     <= cost_h_lbuf;
         cbuf     <= cost_h_cbuf;
@@ -306,6 +311,7 @@ module tq_out (
         end
         if (pix_issue) begin
           pix_beat <= pix_beat + 1'b1;
+          pix_row  <= pix_row + 1'b1;
           if (pix_beat == pix_last_beat) pix_act <= 1'b0;
         end
         if (rec_end) rec_sent <= 1'b1;
@@ -482,8 +488,10 @@ module tq_out (
 
   assign pix_issue = pix_act && !s3_drop && pix_skid_count != SKID_DEPTH;
 
-  wire [3:0] prow_luma = pix_beat[3:0] - PB_LUMA0[3:0];
-  wire [2:0] prow_chroma = pix_beat[2:0] - PB_CHROMA0[2:0];
+  // The pool row is counted beside the beat, one behind it, so no subtract sits in front of
+  // the pool read. The chroma rows start at beat 17 and take the low bits of the same count.
+  wire [3:0] prow_luma = pix_row;
+  wire [2:0] prow_chroma = pix_row[2:0];
   reg [TQ_PIX_W-1:0] pix_data;
 
   assign out_px_lbuf = lbuf;
