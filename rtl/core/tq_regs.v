@@ -323,6 +323,34 @@ module tq_regs (
   assign pslverr = pslverr_q;
   assign prdata  = prdata_q;
 
+  // ABORT and bank writes
+  // These strobes are formed in the PREADY cycle and equal write_done with their target, so
+  // the abort compare and the bank write enables start at flops of their own.
+  reg abort_write_q;
+  reg scalar_write_q;
+  reg [TQ_BANKS-1:0] scalar_bank_sel_q;
+  reg [BANK_REGS-1:0] scalar_index_sel_q;
+  integer r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_write_q  <= 1'b0;
+      scalar_write_q <= 1'b0;
+    end else begin
+      abort_write_q  <= pready_q && write_ok_q && wr_abort_q;
+      scalar_write_q <= pready_q && write_ok_q && wr_scalar_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (r = 0; r < TQ_BANKS; r = r + 1) begin
+      scalar_bank_sel_q[r] <= (scalar_bank == r[3:0]);
+    end
+    for (r = 0; r < BANK_REGS; r = r + 1) begin
+      scalar_index_sel_q[r] <= (scalar_index == r[3:0]);
+    end
+  end
+
   wire         set_bad_address = done_q && bad_address_q;
   wire         set_write_reject = done_q && write_reject_q;
 
@@ -365,7 +393,8 @@ module tq_regs (
   wire [ 8:0] res_width;
   wire [ 7:0] res_height;
   wire        res_ptype;
-  wire [ 5:0] res_qp;
+  wire [ 5:0] res_qp_even;
+  wire [ 5:0] res_qp_odd;
 
   // bank scalars
   wire [ 3:0] fetch_bank;
@@ -383,9 +412,9 @@ module tq_regs (
   tq_regs_bank u_bank (
       .clk              (clk),
       .rst_n            (rst_n),
-      .wr_en            (write_done && wr_scalar_q),
-      .wr_bank          (scalar_bank),
-      .wr_index         (scalar_index),
+      .wr_en            (scalar_write_q),
+      .wr_bank_sel      (scalar_bank_sel_q),
+      .wr_index_sel     (scalar_index_sel_q),
       .wr_data          (wdata_q),
       .rd_bank          (scalar_bank),
       .rd_index         (scalar_index),
@@ -394,7 +423,8 @@ module tq_regs (
       .res_width        (res_width),
       .res_height       (res_height),
       .res_ptype        (res_ptype),
-      .res_qp           (res_qp),
+      .res_qp_even      (res_qp_even),
+      .res_qp_odd       (res_qp_odd),
       .ws_bank          (fetch_bank),
       .ws_bank_policy   (bank_policy),
       .ws_bank_cb_offset(bank_cb_offset),
@@ -409,20 +439,34 @@ module tq_regs (
   );
 
   // QP of the MB, clipped to 0..51
-  wire [7:0] desc_qp_sum = {2'b00, res_qp} + {src_desc_qpd[6], src_desc_qpd};
-  wire desc_qp_low = desc_qp_sum[7];
-  wire desc_qp_high = !desc_qp_sum[7] && desc_qp_sum[6:0] > TQ_QP_MAX[6:0];
-  wire [5:0] desc_qp = desc_qp_low ? 6'd0 : (desc_qp_high ? TQ_QP_MAX[5:0] : desc_qp_sum[5:0]);
+  // Both banks of the stream are summed and clipped, and the bank bit picks one at the end,
+  // so the pending commit is not ahead of the adder.
+  function [5:0] qp_clip;
+    input [5:0] base;
+    input [6:0] delta;
+    reg [7:0] sum;
+    begin
+      sum = {2'b00, base} + {delta[6], delta};
+      if (sum[7]) begin
+        qp_clip = 6'd0;
+      end else if (sum[6:0] > TQ_QP_MAX[6:0]) begin
+        qp_clip = TQ_QP_MAX[5:0];
+      end else begin
+        qp_clip = sum[5:0];
+      end
+    end
+  endfunction
+
+  wire [5:0] desc_qp_even = qp_clip(res_qp_even, src_desc_qpd);
+  wire [5:0] desc_qp_odd = qp_clip(res_qp_odd, src_desc_qpd);
+  wire [5:0] desc_qp = desc_bank_bit ? desc_qp_odd : desc_qp_even;
 
   // descriptor queue
   wire alloc_valid = pre_desc_valid && !desc_drop;
   wire [1:0] alloc_qid;
-  wire [2:0] drop_stream;
-  wire [3:0] drop_tag;
-  wire drop_last;
-  wire [2:0] retire_stream;
-  wire [3:0] retire_tag;
-  wire retire_last;
+  wire [11:0] entry_streams;
+  wire [15:0] entry_tags;
+  wire [3:0] entry_lasts;
   wire [1:0] fetch_qid;
   wire [2:0] entry_stream;
   wire [3:0] entry_tag;
@@ -457,12 +501,9 @@ module tq_regs (
       .pre_dq_qid   (pre_dq_qid),
       .out_dq_retire(out_dq_retire),
       .out_dq_qid   (out_dq_qid),
-      .drop_stream  (drop_stream),
-      .drop_tag     (drop_tag),
-      .drop_last    (drop_last),
-      .retire_stream(retire_stream),
-      .retire_tag   (retire_tag),
-      .retire_last  (retire_last),
+      .entry_streams(entry_streams),
+      .entry_tags   (entry_tags),
+      .entry_lasts  (entry_lasts),
       .dq_valid     (dq_valid),
       .dq_bank_ref  (bank_ref),
       .rd_qid       (fetch_qid),
@@ -576,20 +617,19 @@ module tq_regs (
       .start_drop        (desc_drop),
       .start_tag         (src_desc_tag),
       .stream_gens       (stream_gens),
-      .abort_write       (write_done && wr_abort_q),
+      .abort_write       (abort_write_q),
       .abort_write_stream(wdata_q[ABORT_STREAM_LSB+:TQ_STREAM_W]),
       .abort_write_tag   (wdata_q[ABORT_TAG_LSB+:TQ_TAG_W]),
       .pre_abort_valid   (pre_abort_valid),
       .pre_abort_stream  (pre_abort_stream),
       .pre_abort_tag     (pre_abort_tag),
+      .entry_streams     (entry_streams),
+      .entry_tags        (entry_tags),
+      .entry_lasts       (entry_lasts),
       .pre_dq_drop       (pre_dq_drop),
-      .drop_stream       (drop_stream),
-      .drop_tag          (drop_tag),
-      .drop_last         (drop_last),
+      .pre_dq_qid        (pre_dq_qid),
       .out_dq_retire     (out_dq_retire),
-      .retire_stream     (retire_stream),
-      .retire_tag        (retire_tag),
-      .retire_last       (retire_last),
+      .out_dq_qid        (out_dq_qid),
       .pic_open          (pic_open),
       .abort_ignored     (abort_ignored),
       .regs_abort_ack    (regs_abort_ack),

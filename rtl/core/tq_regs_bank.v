@@ -5,21 +5,22 @@
 module tq_regs_bank (
     input  wire        clk,
     input  wire        rst_n,
-    // APB write
+    // APB write, bank and register one-hot
     input  wire        wr_en,
-    input  wire [ 3:0] wr_bank,
-    input  wire [ 3:0] wr_index,
+    input  wire [15:0] wr_bank_sel,
+    input  wire [ 8:0] wr_index_sel,
     input  wire [31:0] wr_data,
     // APB read
     input  wire [ 3:0] rd_bank,
     input  wire [ 3:0] rd_index,
     output reg  [31:0] rd_data,
-    // descriptor resolution
+    // descriptor resolution, QP of both banks of the stream
     input  wire [ 3:0] res_bank,
     output wire [ 8:0] res_width,
     output wire [ 7:0] res_height,
     output wire        res_ptype,
-    output wire [ 5:0] res_qp,
+    output wire [ 5:0] res_qp_even,
+    output wire [ 5:0] res_qp_odd,
     // working-set snapshot
     input  wire [ 3:0] ws_bank,
     output wire        ws_bank_policy,
@@ -102,28 +103,29 @@ module tq_regs_bank (
         thr1_q[b]      <= 32'd0;
         thr2_q[b]      <= {THR2_W{1'b0}};
       end
-    end else if (wr_en) begin
-      case (wr_index)
-        IDX_PIC_SIZE: begin
-          width_q[wr_bank]  <= wr_data[WIDTH_LSB+:TQ_WIDTH_MB_W];
-          height_q[wr_bank] <= wr_data[HEIGHT_LSB+:TQ_HEIGHT_MB_W];
+    end else begin
+      for (b = 0; b < TQ_BANKS; b = b + 1) begin
+        if (wr_en && wr_bank_sel[b]) begin
+          if (wr_index_sel[IDX_PIC_SIZE]) begin
+            width_q[b]  <= wr_data[WIDTH_LSB+:TQ_WIDTH_MB_W];
+            height_q[b] <= wr_data[HEIGHT_LSB+:TQ_HEIGHT_MB_W];
+          end
+          if (wr_index_sel[IDX_PIC_CTRL]) begin
+            ptype_q[b]     <= wr_data[PTYPE_BIT];
+            policy_q[b]    <= wr_data[POLICY_BIT];
+            qp_q[b]        <= wr_data[QP_LSB+:TQ_QP_W];
+            cb_offset_q[b] <= wr_data[CB_OFFSET_LSB+:OFFSET_W];
+            cr_offset_q[b] <= wr_data[CR_OFFSET_LSB+:OFFSET_W];
+          end
+          if (wr_index_sel[IDX_ROUND]) round_q[b] <= wr_data[ROUND_W-1:0];
+          if (wr_index_sel[IDX_MODEBITS0]) modebits0_q[b] <= wr_data;
+          if (wr_index_sel[IDX_MODEBITS1]) modebits1_q[b] <= wr_data;
+          if (wr_index_sel[IDX_MODEBITS2]) modebits2_q[b] <= wr_data;
+          if (wr_index_sel[IDX_THR0]) thr0_q[b] <= wr_data;
+          if (wr_index_sel[IDX_THR1]) thr1_q[b] <= wr_data;
+          if (wr_index_sel[IDX_THR2]) thr2_q[b] <= wr_data[THR2_W-1:0];
         end
-        IDX_PIC_CTRL: begin
-          ptype_q[wr_bank]     <= wr_data[PTYPE_BIT];
-          policy_q[wr_bank]    <= wr_data[POLICY_BIT];
-          qp_q[wr_bank]        <= wr_data[QP_LSB+:TQ_QP_W];
-          cb_offset_q[wr_bank] <= wr_data[CB_OFFSET_LSB+:OFFSET_W];
-          cr_offset_q[wr_bank] <= wr_data[CR_OFFSET_LSB+:OFFSET_W];
-        end
-        IDX_ROUND:     round_q[wr_bank] <= wr_data[ROUND_W-1:0];
-        IDX_MODEBITS0: modebits0_q[wr_bank] <= wr_data;
-        IDX_MODEBITS1: modebits1_q[wr_bank] <= wr_data;
-        IDX_MODEBITS2: modebits2_q[wr_bank] <= wr_data;
-        IDX_THR0:      thr0_q[wr_bank] <= wr_data;
-        IDX_THR1:      thr1_q[wr_bank] <= wr_data;
-        IDX_THR2:      thr2_q[wr_bank] <= wr_data[THR2_W-1:0];
-        default:       ;
-      endcase
+      end
     end
   end
 
@@ -161,7 +163,8 @@ module tq_regs_bank (
   assign res_width         = width_q[res_bank];
   assign res_height        = height_q[res_bank];
   assign res_ptype         = ptype_q[res_bank];
-  assign res_qp            = qp_q[res_bank];
+  assign res_qp_even       = qp_q[{res_bank[3:1], 1'b0}];
+  assign res_qp_odd        = qp_q[{res_bank[3:1], 1'b1}];
 
   assign ws_bank_policy    = policy_q[ws_bank];
   assign ws_bank_cb_offset = cb_offset_q[ws_bank];
