@@ -11,5 +11,3 @@ coverage_off -file "rtl/core/tq_csa_tree.v" -lines 20-30     // "function intege
 coverage_off -file "rtl/core/tq_ipred_i4.v" -lines 271-311   // "function integer mode_tap" tap index of each mode and position, a localparam table
 coverage_off -file "rtl/core/tq_pre_spp.v" -lines 58-76      // "function [7:0] term_pixels" pixel pairs of each mode's SPP terms, localparams of the difference generate
 
-// unreachable arm
-coverage_off -file "rtl/core/tq_regs_bank.v" -lines 125-125  // "default:" the register file enables a bank write only for the nine scalar indices, each with its own arm
