@@ -95,7 +95,8 @@ pre_s1_start           pre   1     pulse: a resolved MB starts filling a
                                    slot
 pre_s1_slot            pre   1     slot being filled
 pre_s1_qid             pre   2     descriptor-queue entry
-pre_s1_mbx, pre_s1_mby pre   8, 8  position
+pre_s1_mbx, pre_s1_mby pre   8, 8  position, held from the cycle before
+                                   ``pre_s1_start``
 pre_s1_slice           pre   1     slice start (1 at (0,0))
 pre_s1_width           pre   9     picture width in MBs
 pre_s1_height          pre   8     picture height in MBs
@@ -310,7 +311,9 @@ the next ``cost_mb_start``. Arrays of 4x4 blocks are in raster order. Every
 output is a flop. tq_nbr loads it in the cycle before ``cost_mb_start``, on
 ``cost_mb_start_next`` and from the slot that ``pre_s2_slot_ws`` names, with
 the values that its stores and the left and corner registers take at that
-edge, so the context shows in the cycle of ``cost_mb_start`` as before.
+edge, so the context shows in the cycle of ``cost_mb_start`` as before. Stage 2
+starts only a filled slot, so no ``pre_s1_start`` for that slot falls in the
+same cycle, and the slot's position and fetch flags are read as they stand.
 
 Table 6. Stage-2 context.
 

@@ -11,6 +11,8 @@ module tq_nbr_chk #(
     input logic             pre_s1_slot,
     input logic [      1:0] nbr_fetch_done,
     input logic             cost_mb_start,
+    input logic             cost_mb_start_next,
+    input logic             pre_s2_slot_ws,
     input logic             cost_wb_valid,
     input logic             nbr_wb_busy,
     input logic [CTX_W-1:0] ctx,
@@ -63,6 +65,18 @@ module tq_nbr_chk #(
   a_start_wb_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(cost_mb_start && cost_wb_valid))
   else $error("cost_mb_start and cost_wb_valid in one cycle");
+
+  // The picture origin is decoded from the position of the cycle before the start
+  a_s1_position_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_ok && pre_s1_start |-> $stable(pre_s1_mbx) && $stable(pre_s1_mby))
+  else $error("stage-1 position changed in the cycle of its start");
+
+  // The context is formed without a stage-1 start of the slot that stage 2 starts next
+  a_start_slots_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cost_mb_start_next |-> !(pre_s1_start && pre_s1_slot == pre_s2_slot_ws))
+  else $error("stage-1 start in the slot that stage 2 starts next");
 
   // Context holds from one MB start to the next
   a_ctx_stable :
@@ -197,35 +211,37 @@ endmodule
 bind tq_nbr tq_nbr_chk #(
     .CTX_W(CTX_W)
 ) u_tq_nbr_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .pre_s1_start    (pre_s1_start),
-    .pre_s1_slot     (pre_s1_slot),
-    .nbr_fetch_done  (nbr_fetch_done),
-    .cost_mb_start   (mb_start_q),
-    .cost_wb_valid   (cost_wb_valid),
-    .nbr_wb_busy     (nbr_wb_busy),
-    .ctx             (ctx),
-    .avail_b         (avail_b),
-    .avail_c         (avail_c),
-    .avail_d         (avail_d),
-    .fe_read_top     (fe_read_top),
-    .fe_read_topright(fe_read_topright),
-    .fe_read_topleft (fe_read_topleft),
-    .fe_slot_q       (fe_slot_q),
-    .fe_active_q     (fe_active_q),
-    .fetch_pend_q    (fetch_pend_q),
-    .wb_read         (wb_read),
-    .wb_write        (wb_write),
-    .ram_free        (ram_free),
-    .line_en         (line_en),
-    .line_addr       (line_addr),
-    .wb_x_q          (wb_x_q),
-    .pre_s1_mbx      (pre_s1_mbx),
-    .pre_s1_mby      (pre_s1_mby),
-    .pre_s1_width    (pre_s1_width),
-    .fe_x_q          (fe_x_q),
-    .forward_c       (forward_c),
-    .slot_mbx0       (slot_mbx_q[0]),
-    .slot_mbx1       (slot_mbx_q[1])
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .pre_s1_start      (pre_s1_start),
+    .pre_s1_slot       (pre_s1_slot),
+    .nbr_fetch_done    (nbr_fetch_done),
+    .cost_mb_start     (mb_start_q),
+    .cost_mb_start_next(cost_mb_start_next),
+    .pre_s2_slot_ws    (pre_s2_slot_ws),
+    .cost_wb_valid     (cost_wb_valid),
+    .nbr_wb_busy       (nbr_wb_busy),
+    .ctx               (ctx),
+    .avail_b           (avail_b),
+    .avail_c           (avail_c),
+    .avail_d           (avail_d),
+    .fe_read_top       (fe_read_top),
+    .fe_read_topright  (fe_read_topright),
+    .fe_read_topleft   (fe_read_topleft),
+    .fe_slot_q         (fe_slot_q),
+    .fe_active_q       (fe_active_q),
+    .fetch_pend_q      (fetch_pend_q),
+    .wb_read           (wb_read),
+    .wb_write          (wb_write),
+    .ram_free          (ram_free),
+    .line_en           (line_en),
+    .line_addr         (line_addr),
+    .wb_x_q            (wb_x_q),
+    .pre_s1_mbx        (pre_s1_mbx),
+    .pre_s1_mby        (pre_s1_mby),
+    .pre_s1_width      (pre_s1_width),
+    .fe_x_q            (fe_x_q),
+    .forward_c         (forward_c),
+    .slot_mbx0         (slot_mbx_q[0]),
+    .slot_mbx1         (slot_mbx_q[1])
 );

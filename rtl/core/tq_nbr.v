@@ -125,7 +125,15 @@ module tq_nbr (
   reg [TQ_MBY_W-1:0] first_y_q;
   reg parity_q;
 
-  wire pic_start = pre_s1_start & (pre_s1_mbx == 8'd0) & (pre_s1_mby == 8'd0);
+  // tq_pre holds the position from the cycle before pre_s1_start, so the picture origin is
+  // decoded a cycle early to keep the compare off the stage-2 context
+  reg s1_origin_q;
+
+  always @(posedge clk) begin
+    s1_origin_q <= (pre_s1_mbx == 8'd0) & (pre_s1_mby == 8'd0);
+  end
+
+  wire pic_start = pre_s1_start & s1_origin_q;
   wire parity = parity_q ^ pic_start;
   wire [TQ_MBX_W-1:0] first_x = pre_s1_slice ? pre_s1_mbx : first_x_q;
   wire [TQ_MBY_W-1:0] first_y = pre_s1_slice ? pre_s1_mby : first_y_q;
@@ -576,28 +584,28 @@ module tq_nbr (
   // Stage-2 context
   // ---------------------------------------------------------------------------
   // The context is registered from the state and slot of the next cycle, so that every
-  // nbr_* output comes from a flop. Each next_* term repeats the update of its register.
+  // nbr_* output comes from a flop. Each next_* term repeats the update of its register, but
+  // for the stage-1 start noted below.
   localparam integer CTX_W = 4 + 3 * LUMA_W + TR_W + 2 * CROW_W + 2 * DATA_W + TQ_KIND_W +
       TQ_MVP_W + CORNER_W;
 
   wire sel = pre_s2_slot_ws;
-  wire s1_sel = pre_s1_start & (pre_s1_slot == sel);
   wire rd_sel = (rd_slot_q == sel);
   wire pic_clear_left = pic_start & (left_tag_q[POS_TAG_W-1] == parity);
   wire pic_clear_corner = pic_start & (corner_tag_q[POS_TAG_W-1] == parity);
 
-  // Slot position
-  wire [GEOM_W-1:0] next_geom = s1_sel ? {avail_c, avail_d, avail_b, avail_a} : slot_geom_q[sel];
-  wire [ROW_TAG_W-1:0] next_above = s1_sel ? {parity, above_y} : slot_above_q[sel];
-  wire [POS_TAG_W-1:0] next_left = s1_sel ? {parity, pre_s1_mby, left_x} : slot_left_q[sel];
+  // Slot position. A stage-1 start never falls in the cycle before a stage-2 start of the same
+  // slot, because stage 2 takes only a filled slot. The slot fields are read without the
+  // start's update, which keeps the position compares of stage 1 off the context flops.
+  wire [GEOM_W-1:0] next_geom = slot_geom_q[sel];
+  wire [ROW_TAG_W-1:0] next_above = slot_above_q[sel];
+  wire [POS_TAG_W-1:0] next_left = slot_left_q[sel];
 
   // Top, top-right and top-left buffers
-  wire next_top_ok = s1_sel ? 1'b0 :
-      (rd_top_q & rd_sel) ? rd_match : (top_ok_q[sel] | forward_b[sel]);
-  wire next_topright_ok = s1_sel ? 1'b0 :
-      (rd_topright_q & rd_sel) ? rd_match : (topright_ok_q[sel] | forward_c[sel]);
-  wire next_topleft_ok = s1_sel ? 1'b0 :
-      (rd_topleft_q & rd_sel) ? rd_match : (topleft_ok_q[sel] | forward_d[sel]);
+  wire next_top_ok = (rd_top_q & rd_sel) ? rd_match : (top_ok_q[sel] | forward_b[sel]);
+  wire next_topright_ok = (rd_topright_q & rd_sel) ? rd_match :
+      (topright_ok_q[sel] | forward_c[sel]);
+  wire next_topleft_ok = (rd_topleft_q & rd_sel) ? rd_match : (topleft_ok_q[sel] | forward_d[sel]);
 
   wire [LUMA_W-1:0] next_top_y = forward_b[sel] ? wb_luma_q :
       (rd_top_q & rd_sel) ? luma_rdata : top_y_q[sel];

@@ -373,17 +373,19 @@ module tb_nbr;
       if (m.late) begin
         while (written < n) @(negedge clk);
       end
+      // tq_pre holds the position from the cycle before the start, and the
+      // reset shows the position of the first MB after it
+      pre_s1_mbx = 8'(m.x);
+      pre_s1_mby = 8'(m.y);
       if (prompt) begin
         prompt = 1'b0;
         first_after_reset++;
       end else begin
-        repeat ($urandom_range(0, 3)) @(negedge clk);
+        repeat ($urandom_range(1, 4)) @(negedge clk);
       end
       slot_free[slot] = 1'b0;
       pre_s1_start    = 1'b1;
       pre_s1_slot     = slot[0];
-      pre_s1_mbx      = 8'(m.x);
-      pre_s1_mby      = 8'(m.y);
       pre_s1_slice    = m.slice;
       pre_s1_width    = 9'(m.width);
       start_at[n]     = cycle;
@@ -393,6 +395,7 @@ module tb_nbr;
       @(negedge clk);
       pre_s1_start = 1'b0;
       pre_s1_mbx   = 8'($urandom());
+      pre_s1_mby   = 8'($urandom());
       pre_s1_slice = 1'($urandom());
       while (!nbr_fetch_done[slot]) @(negedge clk);
       fetch_at[n]     = cycle;
@@ -552,6 +555,10 @@ module tb_nbr;
     fill_slot = 0;
     fetched   = last + 1;
     written   = last + 1;
+    if (last + 1 < model.mbs.size()) begin
+      pre_s1_mbx = 8'(model.mbs[last+1].x);
+      pre_s1_mby = 8'(model.mbs[last+1].y);
+    end
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
   endtask
