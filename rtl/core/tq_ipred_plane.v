@@ -168,16 +168,81 @@ module tq_ipred_plane #(
   wire signed [TERM_W-1:0] offset_a = $signed(
       {{(TERM_W - CORNER_W - 4) {1'b0}}, corner_p4, 4'b0000}
   );
+  wire signed [TERM_W-1:0] slope_c = {{(TERM_W - SLOPE_W) {slope_c_p4[SLOPE_W-1]}}, slope_c_p4};
+
+  // c(y-CENTER) is summed as up to two signed powers of two of c (7 = 8 - 1),
+  // so that no constant multiplier sits between slope_c_p4 and the row bases
+  function integer high_digit;
+    input integer magnitude;
+    begin
+      if (magnitude >= 6) begin
+        high_digit = 8;
+      end else if (magnitude >= 3) begin
+        high_digit = 4;
+      end else begin
+        high_digit = magnitude;
+      end
+    end
+  endfunction
+
+  function integer digit_shift;
+    input integer magnitude;
+    begin
+      if (magnitude >= 8) begin
+        digit_shift = 3;
+      end else if (magnitude >= 4) begin
+        digit_shift = 2;
+      end else if (magnitude >= 2) begin
+        digit_shift = 1;
+      end else begin
+        digit_shift = 0;
+      end
+    end
+  endfunction
+
+  // A negative digit gives the complement, and its +1 goes into the offset
+  function [TERM_W-1:0] digit_term;
+    input [TERM_W-1:0] slope;
+    input integer digit;
+    begin
+      if (digit > 0) begin
+        digit_term = slope << digit_shift(digit);
+      end else if (digit < 0) begin
+        digit_term = ~(slope << digit_shift(-digit));
+      end else begin
+        digit_term = {TERM_W{1'b0}};
+      end
+    end
+  endfunction
 
   generate
     for (k = 0; k < SIZE; k = k + 1) begin : g_term
       localparam integer OFFSET = k - CENTER;
       localparam signed [TERM_W-1:0] DISTANCE = $signed(OFFSET[TERM_W-1:0]);
+      localparam integer MAGNITUDE = (OFFSET < 0) ? -OFFSET : OFFSET;
+      localparam integer HIGH = (OFFSET < 0) ? -high_digit(MAGNITUDE) : high_digit(MAGNITUDE);
+      localparam integer LOW = OFFSET - HIGH;
+      localparam [1:0] NEGATED = ((HIGH < 0) ? 2'd1 : 2'd0) + ((LOW < 0) ? 2'd1 : 2'd0);
+      localparam [TERM_W-1:0] CARRY_IN = {{(TERM_W - 2) {1'b0}}, NEGATED};
+
+      wire [TERM_W-1:0] row_sum;
+      wire [TERM_W-1:0] row_carry;
+
+      // The offset's low four bits are zero, so the carry-ins fit there
+      tq_csa_tree #(
+          .ROWS  (3),
+          .WIDTH (TERM_W),
+          .LEVELS(1)
+      ) u_row_terms (
+          .rows ({digit_term(slope_c, LOW), digit_term(slope_c, HIGH), offset_a | CARRY_IN}),
+          .sum  (row_sum),
+          .carry(row_carry)
+      );
 
       always @(posedge clk) begin
         if (load_p5) begin
           column_term_p5[TERM_W*k+:TERM_W] <= $unsigned(slope_b_p4 * DISTANCE);
-          row_base_p5[TERM_W*k+:TERM_W]    <= $unsigned(offset_a + slope_c_p4 * DISTANCE);
+          row_base_p5[TERM_W*k+:TERM_W]    <= row_sum + row_carry;
         end
       end
     end
