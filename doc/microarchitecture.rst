@@ -420,7 +420,11 @@ ipred_c_pred         ipred 128    one cycle later
 The luma request signals come straight from flops of tq_cost that load only
 with a request, so they hold their last request while ``cost_ipl_valid`` is
 low. A commit in cycle t is seen by a request in cycle t+1. Both sequencers
-wait for ``ipred_ready`` before their first request of an MB.
+wait for ``ipred_ready`` before their first request of an MB. Every I4
+request names the first block of the MB not yet committed, and a commit comes
+at least two cycles after ``cost_mb_start`` and after the previous commit.
+tq_ipred forms the taps of that block in the cycle of the MB start or of the
+commit before it, so an I4 request only selects by mode.
 
 4.3 TQR loop
 ------------

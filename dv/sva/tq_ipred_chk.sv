@@ -148,6 +148,16 @@ module tq_ipred_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     cost_ipl_valid && !cost_ipl_i16 |-> (committed & earlier_blocks) == earlier_blocks);
 
+  // The I4 taps are formed ahead for the first block of the MB not yet committed
+  a_i4_open_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cost_ipl_valid && !cost_ipl_i16 |-> !committed[cost_ipl_blk]);
+
+  // The stored samples of the following block are gathered in the cycle before a commit
+  a_commit_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    past_ok && cost_ip_commit |-> !$past(cost_ip_commit) && !$past(cost_mb_start));
+
   a_i4_mode_available :
   assert property (@(posedge clk) disable iff (!rst_n)
     cost_ipl_valid && !cost_ipl_i16 |-> i4_mode_ok(

@@ -120,8 +120,6 @@ module tq_ipred (
   // ---------------------------------------------------------------------------
   // DC values and plane terms
   // ---------------------------------------------------------------------------
-  wire [                  39:0] top_sum_y;
-  wire [                  39:0] left_sum_y;
   wire [                   7:0] dc_y;
   wire [                  63:0] dc_c;
   wire [  LUMA_SIZE*TERM_W-1:0] column_y;
@@ -132,21 +130,19 @@ module tq_ipred (
   wire [CHROMA_SIZE*TERM_W-1:0] row_cr;
 
   tq_ipred_dc u_dc (
-      .clk       (clk),
-      .load_p1   (load_p1),
-      .load_p2   (load_p2),
-      .load_p3   (load_p3),
-      .avail     (nbr_avail),
-      .top_y     (nbr_top_y),
-      .left_y    (nbr_left_y),
-      .top_cb    (nbr_top_cb),
-      .top_cr    (nbr_top_cr),
-      .left_cb   (nbr_left_cb),
-      .left_cr   (nbr_left_cr),
-      .top_sum_y (top_sum_y),
-      .left_sum_y(left_sum_y),
-      .dc_y      (dc_y),
-      .dc_c      (dc_c)
+      .clk    (clk),
+      .load_p1(load_p1),
+      .load_p2(load_p2),
+      .load_p3(load_p3),
+      .avail  (nbr_avail),
+      .top_y  (nbr_top_y),
+      .left_y (nbr_left_y),
+      .top_cb (nbr_top_cb),
+      .top_cr (nbr_top_cr),
+      .left_cb(nbr_left_cb),
+      .left_cr(nbr_left_cr),
+      .dc_y   (dc_y),
+      .dc_c   (dc_c)
   );
 
   tq_ipred_plane #(
@@ -243,6 +239,8 @@ module tq_ipred (
 
   tq_ipred_i4 u_i4 (
       .clk       (clk),
+      .rst_n     (rst_n),
+      .mb_start  (cost_mb_start),
       .commit    (cost_ip_commit),
       .commit_blk(cost_ip_commit_blk),
       .commit_rec(cost_ip_commit_rec),
@@ -251,10 +249,7 @@ module tq_ipred (
       .topright_y(nbr_topright_y),
       .topleft_y (nbr_topleft_y),
       .left_y    (nbr_left_y),
-      .top_sum_y (top_sum_y),
-      .left_sum_y(left_sum_y),
       .mode      (cost_ipl_mode),
-      .blk       (cost_ipl_blk),
       .pred      (i4_pred)
   );
 

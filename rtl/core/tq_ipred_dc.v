@@ -14,8 +14,6 @@ module tq_ipred_dc (
     top_cr,
     left_cb,
     left_cr,
-    top_sum_y,
-    left_sum_y,
     dc_y,
     dc_c
 );
@@ -54,8 +52,6 @@ module tq_ipred_dc (
   input wire [CROW_W-1:0] top_cr;
   input wire [CROW_W-1:0] left_cb;
   input wire [CROW_W-1:0] left_cr;
-  output wire [GROUPS_Y*SUM4_W-1:0] top_sum_y;
-  output wire [GROUPS_Y*SUM4_W-1:0] left_sum_y;
   output wire [TQ_PIX_BITS-1:0] dc_y;
   output wire [CROW_W-1:0] dc_c;
 
@@ -102,9 +98,6 @@ module tq_ipred_dc (
       end
     end
   endgenerate
-
-  assign top_sum_y  = top_y_p1;
-  assign left_sum_y = left_y_p1;
 
   // ---------------------------------------------------------------------------
   // Stage 2: luma edge totals and chroma DC

@@ -4,6 +4,8 @@
 
 module tq_ipred_i4 (
     clk,
+    rst_n,
+    mb_start,
     commit,
     commit_blk,
     commit_rec,
@@ -12,10 +14,7 @@ module tq_ipred_i4 (
     topright_y,
     topleft_y,
     left_y,
-    top_sum_y,
-    left_sum_y,
     mode,
-    blk,
     pred
 );
 
@@ -27,8 +26,9 @@ module tq_ipred_i4 (
   // ---------------------------------------------------------------------------
   // Widths and tap numbering
   // ---------------------------------------------------------------------------
-  localparam integer SUM4_W = 10;
   localparam integer DC4_W = 11;
+  localparam integer DC_ROWS = 9;
+  localparam integer DC_LEVELS = 4;
   localparam integer ROW_W = 128;
   localparam integer EDGE_N = 13;
   localparam integer TAP_RAW = 0;
@@ -37,10 +37,13 @@ module tq_ipred_i4 (
   localparam integer TAP_F3 = TAP_F2 + MEAN_N;
   localparam integer TAP_N = TAP_F3 + EDGE_N;
 
-  localparam [DC4_W-1:0] MISSING4 = 11'd512;
+  // With neither edge, 2 x 512 + 4 gives the DC value 128
+  localparam [DC4_W-1:0] MISSING4 = 11'd1028;
   localparam [DC4_W-1:0] ROUND4 = 11'd4;
 
   input wire clk;
+  input wire rst_n;
+  input wire mb_start;
   input wire commit;
   input wire [3:0] commit_blk;
 
@@ -53,21 +56,16 @@ module tq_ipred_i4 (
   input wire [4*TQ_PIX_BITS-1:0] topright_y;
   input wire [TQ_PIX_BITS-1:0] topleft_y;
   input wire [TQ_BLK_W-1:0] left_y;
-  input wire [4*SUM4_W-1:0] top_sum_y;
-  input wire [4*SUM4_W-1:0] left_sum_y;
   input wire [TQ_I4MODE_W-1:0] mode;
-  input wire [3:0] blk;
   output wire [TQ_BLK_W-1:0] pred;
 
   // ---------------------------------------------------------------------------
   // Committed edges of the current MB
   // ---------------------------------------------------------------------------
   // bottom rows of block rows 0-2 and right columns of block columns 0-2,
-  // each 16 samples, with the sum of every 4-sample group
+  // each 16 samples
   reg [3*ROW_W-1:0] bottom_row;
   reg [3*ROW_W-1:0] right_column;
-  reg [12*SUM4_W-1:0] bottom_sum;
-  reg [12*SUM4_W-1:0] right_sum;
 
   wire [1:0] commit_x = {commit_blk[2], commit_blk[0]};
   wire [1:0] commit_y = {commit_blk[3], commit_blk[1]};
@@ -77,14 +75,6 @@ module tq_ipred_i4 (
     commit_rec[127:120], commit_rec[95:88], commit_rec[63:56], commit_rec[31:24]
   };
 
-  function [SUM4_W-1:0] sum4;
-    input [31:0] samples;
-    begin
-      sum4 = {2'b00, samples[7:0]} + {2'b00, samples[15:8]} +
-             {2'b00, samples[23:16]} + {2'b00, samples[31:24]};
-    end
-  endfunction
-
   genvar gr;
   genvar gc;
   generate
@@ -92,12 +82,10 @@ module tq_ipred_i4 (
       for (gc = 0; gc < 4; gc = gc + 1) begin : g_store_block
         always @(posedge clk) begin
           if (commit && commit_y == gr && commit_x == gc) begin
-            bottom_row[ROW_W*gr+32*gc+:32]       <= rec_bottom;
-            bottom_sum[SUM4_W*(4*gr+gc)+:SUM4_W] <= sum4(rec_bottom);
+            bottom_row[ROW_W*gr+32*gc+:32] <= rec_bottom;
           end
           if (commit && commit_x == gr && commit_y == gc) begin
-            right_column[ROW_W*gr+32*gc+:32]    <= rec_right;
-            right_sum[SUM4_W*(4*gr+gc)+:SUM4_W] <= sum4(rec_right);
+            right_column[ROW_W*gr+32*gc+:32] <= rec_right;
           end
         end
       end
@@ -105,10 +93,30 @@ module tq_ipred_i4 (
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Neighbor gathering
+  // Block sequence
   // ---------------------------------------------------------------------------
-  wire [  1:0] block_x = {blk[2], blk[0]};
-  wire [  1:0] block_y = {blk[3], blk[1]};
+  // The taps are formed for the block that the next I4 request names: block 0
+  // from the MB start, then the block after each commit. The stored samples
+  // of the following block are gathered a cycle ahead, so that the commit
+  // cycle only merges the winner's samples and filters.
+  reg  [3:0] current_blk;
+  wire [3:0] following_blk = current_blk + 4'd1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      current_blk <= 4'd0;
+    end else if (mb_start) begin
+      current_blk <= 4'd0;
+    end else if (commit) begin
+      current_blk <= following_blk;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Neighbor gathering for the following block
+  // ---------------------------------------------------------------------------
+  wire [  1:0] block_x = {following_blk[2], following_blk[0]};
+  wire [  1:0] block_y = {following_blk[3], following_blk[1]};
 
   // Line above each block row, samples x = -1 to 19 from the low byte up.
   // Rows 1 to 3 have nothing past x = 15, which only blocks 7, 13 and 15
@@ -134,49 +142,12 @@ module tq_ipred_i4 (
     endcase
   end
 
-  reg [4*SUM4_W-1:0] above_sums;
-  reg [4*SUM4_W-1:0] left_sums;
-
-  function [SUM4_W-1:0] pick_sum;
-    input [4*SUM4_W-1:0] sums;
-    input [1:0] index;
-    begin
-      case (index)
-        2'd0: pick_sum = sums[0*SUM4_W+:SUM4_W];
-        2'd1: pick_sum = sums[1*SUM4_W+:SUM4_W];
-        2'd2: pick_sum = sums[2*SUM4_W+:SUM4_W];
-        default: pick_sum = sums[3*SUM4_W+:SUM4_W];
-      endcase
-    end
-  endfunction
-
-  always @* begin
-    case (block_y)
-      2'd0: above_sums = top_sum_y;
-      2'd1: above_sums = bottom_sum[0*4*SUM4_W+:4*SUM4_W];
-      2'd2: above_sums = bottom_sum[1*4*SUM4_W+:4*SUM4_W];
-      default: above_sums = bottom_sum[2*4*SUM4_W+:4*SUM4_W];
-    endcase
-  end
-
-  always @* begin
-    case (block_x)
-      2'd0: left_sums = left_sum_y;
-      2'd1: left_sums = right_sum[0*4*SUM4_W+:4*SUM4_W];
-      2'd2: left_sums = right_sum[1*4*SUM4_W+:4*SUM4_W];
-      default: left_sums = right_sum[2*4*SUM4_W+:4*SUM4_W];
-    endcase
-  end
-
-  wire [SUM4_W-1:0] top_group_sum = pick_sum(above_sums, block_x);
-  wire [SUM4_W-1:0] left_group_sum = pick_sum(left_sums, block_y);
-
   // Top-right samples by luma4x4BlkIdx: from MB B, from MB C, from an
   // earlier block of this MB, or missing
   reg topright_ok;
 
   always @* begin
-    case (blk)
+    case (following_blk)
       4'd0, 4'd1, 4'd4: topright_ok = avail[TQ_AV_TOP];
       4'd5: topright_ok = avail[TQ_AV_TOPRIGHT];
       4'd3, 4'd7, 4'd11, 4'd13, 4'd15: topright_ok = 1'b0;
@@ -186,19 +157,69 @@ module tq_ipred_i4 (
 
   wire [71:0] above_window = above_line[{1'b0, block_x, 5'd0}+:72];
   wire [31:0] left_window = left_line[{block_y, 5'd0}+:32];
-  wire [7:0] corner = above_window[7:0];
-  wire [31:0] top_near = above_window[39:8];
-  wire [31:0] top_far = topright_ok ? above_window[71:40] : {4{above_window[39:32]}};
+
+  // Weights of the DC sum: a sample counts once with both edges, twice with one
+  function [1:0] edge_weight;
+    input own_edge;
+    input other_edge;
+    begin
+      if (!own_edge) begin
+        edge_weight = 2'd0;
+      end else if (other_edge) begin
+        edge_weight = 2'd1;
+      end else begin
+        edge_weight = 2'd2;
+      end
+    end
+  endfunction
+
+  wire ahead_has_top = (block_y != 2'd0) || avail[TQ_AV_TOP];
+  wire ahead_has_left = (block_x != 2'd0) || avail[TQ_AV_LEFT];
+
+  reg [7:0] ahead_corner;
+  reg [31:0] ahead_top_near;
+  reg [31:0] ahead_top_far;
+  reg [31:0] ahead_left;
+  reg [1:0] ahead_top_weight;
+  reg [1:0] ahead_left_weight;
+
+  always @(posedge clk) begin
+    ahead_corner      <= above_window[7:0];
+    ahead_top_near    <= above_window[39:8];
+    ahead_top_far     <= topright_ok ? above_window[71:40] : {4{above_window[39:32]}};
+    ahead_left        <= left_window;
+    ahead_top_weight  <= edge_weight(ahead_has_top, ahead_has_left);
+    ahead_left_weight <= edge_weight(ahead_has_left, ahead_has_top);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Edge of the block that the taps take next
+  // ---------------------------------------------------------------------------
+  // The winner just committed is the left neighbor of an odd block, and the
+  // top-right neighbor of blocks 2, 6, 10 and 14. No other sample of the
+  // following block comes from it.
+  wire winner_left = ~current_blk[0];
+  wire winner_topright = (current_blk[1:0] == 2'b01);
+
+  // Block 0 from the context, in the cycle it arrives
+  wire [31:0] first_top_far = avail[TQ_AV_TOP] ? top_y[63:32] : {4{top_y[31:24]}};
+
+  wire [7:0] corner = mb_start ? topleft_y : ahead_corner;
+  wire [31:0] top_near = mb_start ? top_y[31:0] : ahead_top_near;
+  wire [31:0] top_far = mb_start ? first_top_far : winner_topright ? rec_bottom : ahead_top_far;
+  wire [31:0] left_window_next = mb_start ? left_y[31:0] : winner_left ? rec_right : ahead_left;
+
+  wire taps_load = mb_start | commit;
 
   // Edge e[0..12] = L3 L2 L1 L0 M T0..T7
   wire [8*EDGE_N-1:0] edge_line = {
     top_far,
     top_near,
     corner,
-    left_window[7:0],
-    left_window[15:8],
-    left_window[23:16],
-    left_window[31:24]
+    left_window_next[7:0],
+    left_window_next[15:8],
+    left_window_next[23:16],
+    left_window_next[31:24]
   };
 
   // ---------------------------------------------------------------------------
@@ -209,6 +230,7 @@ module tq_ipred_i4 (
   // corner and raw top-right taps feed no mode and are trimmed.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [8*TAP_N-1:0] taps;
+  reg [8*TAP_N-1:0] taps_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   function [7:0] edge_at;
@@ -252,18 +274,64 @@ module tq_ipred_i4 (
   // ---------------------------------------------------------------------------
   // DC
   // ---------------------------------------------------------------------------
-  wire has_top = (block_y != 2'd0) || avail[TQ_AV_TOP];
-  wire has_left = (block_x != 2'd0) || avail[TQ_AV_LEFT];
+  // The sum is reduced in carry-save form before its one carry chain
+  wire [1:0] top_weight = mb_start ? edge_weight(
+      avail[TQ_AV_TOP], avail[TQ_AV_LEFT]
+  ) : ahead_top_weight;
+  wire [1:0] left_weight = mb_start ? edge_weight(
+      avail[TQ_AV_LEFT], avail[TQ_AV_TOP]
+  ) : ahead_left_weight;
+  wire dc_missing = (top_weight == 2'd0) && (left_weight == 2'd0);
 
-  wire [DC4_W-1:0] dc_first = has_top ? {1'b0, top_group_sum} :
-                              has_left ? {1'b0, left_group_sum} : MISSING4;
-  wire [DC4_W-1:0] dc_second = has_left ? {1'b0, left_group_sum} :
-                               has_top ? {1'b0, top_group_sum} : MISSING4;
-  // The low bits of the rounded sums drop in the shift
+  function [DC4_W-1:0] weighted;
+    input [7:0] sample;
+    input [1:0] weight;
+    begin
+      case (weight)
+        2'd1: weighted = {3'b000, sample};
+        2'd2: weighted = {2'b00, sample, 1'b0};
+        default: weighted = {DC4_W{1'b0}};
+      endcase
+    end
+  endfunction
+
+  wire [DC_ROWS*DC4_W-1:0] dc_rows = {
+    dc_missing ? MISSING4 : ROUND4,
+    weighted(top_near[31:24], top_weight),
+    weighted(top_near[23:16], top_weight),
+    weighted(top_near[15:8], top_weight),
+    weighted(top_near[7:0], top_weight),
+    weighted(left_window_next[31:24], left_weight),
+    weighted(left_window_next[23:16], left_weight),
+    weighted(left_window_next[15:8], left_weight),
+    weighted(left_window_next[7:0], left_weight)
+  };
+
+  wire [DC4_W-1:0] dc_sum;
+  wire [DC4_W-1:0] dc_carry;
+
+  tq_csa_tree #(
+      .ROWS  (DC_ROWS),
+      .WIDTH (DC4_W),
+      .LEVELS(DC_LEVELS)
+  ) u_dc_rows (
+      .rows (dc_rows),
+      .sum  (dc_sum),
+      .carry(dc_carry)
+  );
+
+  // The low bits of the rounded sum drop in the shift
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [DC4_W-1:0] dc_total = dc_first + dc_second + ROUND4;
+  wire [DC4_W-1:0] dc_total = dc_sum + dc_carry;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [7:0] dc_value = dc_total[DC4_W-1:3];
+  reg  [      7:0] dc_value;
+
+  always @(posedge clk) begin
+    if (taps_load) begin
+      taps_q   <= taps;
+      dc_value <= dc_total[DC4_W-1:3];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Tap of each mode and pixel (clause 8.3.1.2)
@@ -331,14 +399,14 @@ module tq_ipred_i4 (
 
         always @* begin
           case (mode)
-            TQ_I4_V:   value = taps[8*TV+:8];
-            TQ_I4_H:   value = taps[8*TH+:8];
-            TQ_I4_DDL: value = taps[8*TDDL+:8];
-            TQ_I4_DDR: value = taps[8*TDDR+:8];
-            TQ_I4_VR:  value = taps[8*TVR+:8];
-            TQ_I4_HD:  value = taps[8*THD+:8];
-            TQ_I4_VL:  value = taps[8*TVL+:8];
-            TQ_I4_HU:  value = taps[8*THU+:8];
+            TQ_I4_V:   value = taps_q[8*TV+:8];
+            TQ_I4_H:   value = taps_q[8*TH+:8];
+            TQ_I4_DDL: value = taps_q[8*TDDL+:8];
+            TQ_I4_DDR: value = taps_q[8*TDDR+:8];
+            TQ_I4_VR:  value = taps_q[8*TVR+:8];
+            TQ_I4_HD:  value = taps_q[8*THD+:8];
+            TQ_I4_VL:  value = taps_q[8*TVL+:8];
+            TQ_I4_HU:  value = taps_q[8*THU+:8];
             // DC and unused codes
             default:   value = dc_value;
           endcase
