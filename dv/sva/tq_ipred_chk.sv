@@ -36,6 +36,8 @@ module tq_ipred_chk (
   logic        mb_open;
   int          since_start;
   logic        past_ok;
+  logic [ 3:0] i16_next;
+  logic [ 2:0] chroma_next;
 
   // low at the first edge after a reset, so $past never reaches into it
   always_ff @(posedge clk or negedge rst_n) begin
@@ -53,12 +55,22 @@ module tq_ipred_chk (
       i4_last_blk <= '0;
       mb_open     <= 1'b0;
       since_start <= 0;
+      i16_next    <= '0;
+      chroma_next <= '0;
     end else if (cost_mb_start) begin
       committed   <= '0;
       i4_seen     <= 1'b0;
       mb_open     <= 1'b1;
       since_start <= 1;
+      i16_next    <= '0;
+      chroma_next <= '0;
     end else begin
+      if (cost_ipl_valid && cost_ipl_i16) begin
+        i16_next <= i16_next + 4'd1;
+      end
+      if (inter_ipc_valid) begin
+        chroma_next <= chroma_next + 3'd1;
+      end
       if (cost_ip_commit) begin
         committed[cost_ip_commit_blk] <= 1'b1;
       end
@@ -170,6 +182,17 @@ module tq_ipred_chk (
       cost_ipl_mode[3:2] == 2'b00 && mb_mode_ok(
       cost_ipl_mode[1:0], 1'b0, nbr_avail
   ));
+
+  // The predictor counts I16 and chroma blocks itself: raster order, 16 to a
+  // mode, and blocks 0 to 7 to a chroma job
+  a_i16_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cost_ipl_valid && cost_ipl_i16 |->
+      cost_ipl_blk == blk_at(int'(i16_next[1:0]), int'(i16_next[3:2])));
+
+  a_chroma_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    inter_ipc_valid |-> inter_ipc_blk == chroma_next);
 
   a_chroma_mode_available :
   assert property (@(posedge clk) disable iff (!rst_n) inter_ipc_valid |-> mb_mode_ok(

@@ -43,6 +43,7 @@ module tq_ipred (
   // Widths
   // ---------------------------------------------------------------------------
   localparam integer TERM_W = 17;
+  localparam integer TERM_LEVELS = 5;
   localparam integer SETUP_N = 5;
   localparam integer LUMA_SIZE = 16;
   localparam integer CHROMA_SIZE = 8;
@@ -72,7 +73,11 @@ module tq_ipred (
   input wire cost_ipl_valid;
   input wire cost_ipl_i16;
   input wire [TQ_I4MODE_W-1:0] cost_ipl_mode;
+  // The blocks arrive in a fixed order, which the predictor counts itself, so
+  // the block indices are read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [3:0] cost_ipl_blk;
+  /* verilator lint_on UNUSEDSIGNAL */
   output reg ipred_l_valid;
   output reg [TQ_BLK_W-1:0] ipred_l_pred;
 
@@ -84,7 +89,9 @@ module tq_ipred (
   // chroma requests
   input wire inter_ipc_valid;
   input wire [1:0] inter_ipc_mode;
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [2:0] inter_ipc_blk;
+  /* verilator lint_on UNUSEDSIGNAL */
   output reg ipred_c_valid;
   output reg [TQ_BLK_W-1:0] ipred_c_pred;
 
@@ -111,11 +118,23 @@ module tq_ipred (
     end
   end
 
-  wire                          load_p1 = cost_mb_start;
-  wire                          load_p2 = setup_valid[0];
-  wire                          load_p3 = setup_valid[1];
-  wire                          load_p4 = setup_valid[2];
-  wire                          load_p5 = setup_valid[3];
+  wire load_p1 = cost_mb_start;
+  wire load_p2 = setup_valid[0];
+  wire load_p3 = setup_valid[1];
+  wire load_p4 = setup_valid[2];
+  wire load_p5 = setup_valid[3];
+
+  // The plane terms load in the cycle before ipred_ready rises, so a request in
+  // that first ready cycle, always block 0, reads them from their own flops
+  reg  terms_direct;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      terms_direct <= 1'b0;
+    end else begin
+      terms_direct <= load_p5;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // DC values and plane terms
@@ -202,18 +221,18 @@ module tq_ipred (
   // ---------------------------------------------------------------------------
   // Plane sample: (row base + column term) >> 5, clipped to 0..255
   // ---------------------------------------------------------------------------
-  function [7:0] plane_pixel;
-    input [TERM_W-1:0] row_base;
-    input [TERM_W-1:0] column_term;
-    reg [TERM_W-1:0] total;
+  function [7:0] plane_clip;
+    // The low bits of the sum drop in the shift
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [TERM_W-1:0] total;
+    /* verilator lint_on UNUSEDSIGNAL */
     begin
-      total = row_base + column_term;
       if (total[TERM_W-1]) begin
-        plane_pixel = 8'd0;
+        plane_clip = 8'd0;
       end else if (|total[TERM_W-2:13]) begin
-        plane_pixel = 8'd255;
+        plane_clip = 8'd255;
       end else begin
-        plane_pixel = total[12:5];
+        plane_clip = total[12:5];
       end
     end
   endfunction
@@ -256,12 +275,57 @@ module tq_ipred (
   // ---------------------------------------------------------------------------
   // Luma 16x16, one 4x4 block of it
   // ---------------------------------------------------------------------------
-  wire    [         1:0] luma_x = {cost_ipl_blk[2], cost_ipl_blk[0]};
-  wire    [         1:0] luma_y = {cost_ipl_blk[3], cost_ipl_blk[1]};
-  wire    [        31:0] luma_top = nbr_top_y[{luma_x, 5'd0}+:32];
-  wire    [        31:0] luma_left = nbr_left_y[{luma_y, 5'd0}+:32];
-  wire    [4*TERM_W-1:0] luma_column = pick_terms(column_y, luma_x);
-  wire    [4*TERM_W-1:0] luma_row = pick_terms(row_y, luma_y);
+  // The I16 requests of a mode come in raster order, 16 blocks each, so the
+  // samples and plane terms of the next block are selected a cycle ahead
+  reg  [3:0] i16_raster;
+  wire       i16_request = cost_ipl_valid & cost_ipl_i16;
+  wire [3:0] i16_ahead = i16_raster + {3'd0, i16_request};
+  wire [1:0] ahead_x = i16_ahead[1:0];
+  wire [1:0] ahead_y = i16_ahead[3:2];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      i16_raster <= 4'd0;
+    end else if (cost_mb_start) begin
+      i16_raster <= 4'd0;
+    end else begin
+      i16_raster <= i16_ahead;
+    end
+  end
+
+  reg [31:0] luma_top_q;
+  reg [31:0] luma_left_q;
+  reg [4*TERM_W-1:0] luma_column_q;
+  reg [4*TERM_W-1:0] luma_row_q;
+
+  always @(posedge clk) begin
+    luma_top_q    <= nbr_top_y[{ahead_x, 5'd0}+:32];
+    luma_left_q   <= nbr_left_y[{ahead_y, 5'd0}+:32];
+    luma_column_q <= pick_terms(column_y, ahead_x);
+    luma_row_q    <= pick_terms(row_y, ahead_y);
+  end
+
+  wire [ 4*TERM_W-1:0] luma_column = terms_direct ? column_y[0+:4*TERM_W] : luma_column_q;
+  wire [ 4*TERM_W-1:0] luma_row = terms_direct ? row_y[0+:4*TERM_W] : luma_row_q;
+
+  wire [16*TERM_W-1:0] luma_plane;
+
+  genvar px;
+  genvar py;
+  generate
+    for (py = 0; py < 4; py = py + 1) begin : g_luma_plane_row
+      for (px = 0; px < 4; px = px + 1) begin : g_luma_plane_col
+        tq_add_prefix #(
+            .WIDTH (TERM_W),
+            .LEVELS(TERM_LEVELS)
+        ) u_sum (
+            .a  (luma_row[TERM_W*py+:TERM_W]),
+            .b  (luma_column[TERM_W*px+:TERM_W]),
+            .sum(luma_plane[TERM_W*(4*py+px)+:TERM_W])
+        );
+      end
+    end
+  endgenerate
 
   reg     [TQ_BLK_W-1:0] i16_pred;
 
@@ -271,13 +335,11 @@ module tq_ipred (
     for (j = 0; j < 4; j = j + 1) begin
       for (i = 0; i < 4; i = i + 1) begin
         case (cost_ipl_mode[1:0])
-          TQ_I16_V: i16_pred[8*(4*j+i)+:8] = luma_top[8*i+:8];
-          TQ_I16_H: i16_pred[8*(4*j+i)+:8] = luma_left[8*j+:8];
+          TQ_I16_V:  i16_pred[8*(4*j+i)+:8] = luma_top_q[8*i+:8];
+          TQ_I16_H:  i16_pred[8*(4*j+i)+:8] = luma_left_q[8*j+:8];
           TQ_I16_DC: i16_pred[8*(4*j+i)+:8] = dc_y;
           // plane
-          default:
-          i16_pred[8*(4*j+i)+:8] =
-              plane_pixel(luma_row[TERM_W*j+:TERM_W], luma_column[TERM_W*i+:TERM_W]);
+          default:   i16_pred[8*(4*j+i)+:8] = plane_clip(luma_plane[TERM_W*(4*j+i)+:TERM_W]);
         endcase
       end
     end
@@ -303,20 +365,62 @@ module tq_ipred (
   // ---------------------------------------------------------------------------
   // Chroma, one 4x4 block of Cb or Cr
   // ---------------------------------------------------------------------------
-  wire chroma_cr = inter_ipc_blk[2];
-  wire chroma_x = inter_ipc_blk[0];
-  wire chroma_y = inter_ipc_blk[1];
-  wire [63:0] chroma_top_line = chroma_cr ? nbr_top_cr : nbr_top_cb;
-  wire [63:0] chroma_left_line = chroma_cr ? nbr_left_cr : nbr_left_cb;
-  wire [8*TERM_W-1:0] chroma_column_line = chroma_cr ? column_cr : column_cb;
-  wire [8*TERM_W-1:0] chroma_row_line = chroma_cr ? row_cr : row_cb;
-  wire [31:0] chroma_top = chroma_top_line[{chroma_x, 5'd0}+:32];
-  wire [31:0] chroma_left = chroma_left_line[{chroma_y, 5'd0}+:32];
-  wire [4*TERM_W-1:0] chroma_column = chroma_x ? chroma_column_line[4*TERM_W+:4*TERM_W] :
-                                                 chroma_column_line[0+:4*TERM_W];
-  wire [4*TERM_W-1:0] chroma_row = chroma_y ? chroma_row_line[4*TERM_W+:4*TERM_W] :
-                                              chroma_row_line[0+:4*TERM_W];
-  wire [7:0] chroma_dc = dc_c[{inter_ipc_blk, 3'd0}+:8];
+  // A chroma job requests blocks 0 to 7 in order, so the next block is
+  // selected a cycle ahead, as for I16
+  reg  [2:0] chroma_blk;
+  wire [2:0] chroma_ahead = chroma_blk + {2'd0, inter_ipc_valid};
+  wire       ahead_cr = chroma_ahead[2];
+  wire       ahead_cx = chroma_ahead[0];
+  wire       ahead_cy = chroma_ahead[1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chroma_blk <= 3'd0;
+    end else if (cost_mb_start) begin
+      chroma_blk <= 3'd0;
+    end else begin
+      chroma_blk <= chroma_ahead;
+    end
+  end
+
+  wire [63:0] chroma_top_line = ahead_cr ? nbr_top_cr : nbr_top_cb;
+  wire [63:0] chroma_left_line = ahead_cr ? nbr_left_cr : nbr_left_cb;
+  wire [8*TERM_W-1:0] chroma_column_line = ahead_cr ? column_cr : column_cb;
+  wire [8*TERM_W-1:0] chroma_row_line = ahead_cr ? row_cr : row_cb;
+
+  reg [31:0] chroma_top_q;
+  reg [31:0] chroma_left_q;
+  reg [4*TERM_W-1:0] chroma_column_q;
+  reg [4*TERM_W-1:0] chroma_row_q;
+  reg [7:0] chroma_dc_q;
+
+  always @(posedge clk) begin
+    chroma_top_q    <= chroma_top_line[{ahead_cx, 5'd0}+:32];
+    chroma_left_q   <= chroma_left_line[{ahead_cy, 5'd0}+:32];
+    chroma_column_q <= chroma_column_line[{ahead_cx, 2'd0}*TERM_W+:4*TERM_W];
+    chroma_row_q    <= chroma_row_line[{ahead_cy, 2'd0}*TERM_W+:4*TERM_W];
+    chroma_dc_q     <= dc_c[{chroma_ahead, 3'd0}+:8];
+  end
+
+  wire [ 4*TERM_W-1:0] chroma_column = terms_direct ? column_cb[0+:4*TERM_W] : chroma_column_q;
+  wire [ 4*TERM_W-1:0] chroma_row = terms_direct ? row_cb[0+:4*TERM_W] : chroma_row_q;
+
+  wire [16*TERM_W-1:0] chroma_plane;
+
+  generate
+    for (py = 0; py < 4; py = py + 1) begin : g_chroma_plane_row
+      for (px = 0; px < 4; px = px + 1) begin : g_chroma_plane_col
+        tq_add_prefix #(
+            .WIDTH (TERM_W),
+            .LEVELS(TERM_LEVELS)
+        ) u_sum (
+            .a  (chroma_row[TERM_W*py+:TERM_W]),
+            .b  (chroma_column[TERM_W*px+:TERM_W]),
+            .sum(chroma_plane[TERM_W*(4*py+px)+:TERM_W])
+        );
+      end
+    end
+  endgenerate
 
   reg [TQ_BLK_W-1:0] chroma_pred;
 
@@ -326,13 +430,11 @@ module tq_ipred (
     for (cy = 0; cy < 4; cy = cy + 1) begin
       for (cx = 0; cx < 4; cx = cx + 1) begin
         case (inter_ipc_mode)
-          TQ_CH_DC: chroma_pred[8*(4*cy+cx)+:8] = chroma_dc;
-          TQ_CH_H: chroma_pred[8*(4*cy+cx)+:8] = chroma_left[8*cy+:8];
-          TQ_CH_V: chroma_pred[8*(4*cy+cx)+:8] = chroma_top[8*cx+:8];
+          TQ_CH_DC: chroma_pred[8*(4*cy+cx)+:8] = chroma_dc_q;
+          TQ_CH_H: chroma_pred[8*(4*cy+cx)+:8] = chroma_left_q[8*cy+:8];
+          TQ_CH_V: chroma_pred[8*(4*cy+cx)+:8] = chroma_top_q[8*cx+:8];
           // plane
-          default:
-          chroma_pred[8*(4*cy+cx)+:8] =
-              plane_pixel(chroma_row[TERM_W*cy+:TERM_W], chroma_column[TERM_W*cx+:TERM_W]);
+          default: chroma_pred[8*(4*cy+cx)+:8] = plane_clip(chroma_plane[TERM_W*(4*cy+cx)+:TERM_W]);
         endcase
       end
     end

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+dv/model
+rtl/core/tq_add_prefix.v
 rtl/core/tq_csa_tree.v
 rtl/core/tq_ipred_dc.v
 rtl/core/tq_ipred_i4.v

@@ -275,7 +275,9 @@ module tb_ipred;
 
   task automatic run_mb(int av, int style, int busy_percent, int reset_after = -1);
     luma_op_t i16_ops[$];
+    int i16_modes[$];
     int chroma_ops[$];
+    int chroma_modes[$];
     int blk = 0;
     int i4_modes[$];
     bit commit_due = 1'b0;
@@ -296,20 +298,26 @@ module tb_ipred;
       end
     end while (!ipred_ready);
 
-    // luma 16x16 requests first, in random order
+    // luma 16x16 requests first, the modes in random order and the blocks of a
+    // mode in raster order, as the sequencers issue them
     for (int mode = 0; mode < 4; mode++)
-      if (i16_mode_ok(mode, mb_av))
-        for (int b = 0; b < 16; b++) begin
-          luma_op_t op;
-          op.commit = 1'b0;
-          op.i16 = 1'b1;
-          op.mode = mode;
-          op.blk = b;
-          i16_ops.insert($urandom_range(0, i16_ops.size()), op);
-        end
+      if (i16_mode_ok(mode, mb_av)) i16_modes.insert($urandom_range(0, i16_modes.size()), mode);
+    foreach (i16_modes[m])
+      for (int r = 0; r < 16; r++)
+        for (int b = 0; b < 16; b++)
+          if (BLK_RASTER[b] == r) begin
+            luma_op_t op;
+            op.commit = 1'b0;
+            op.i16 = 1'b1;
+            op.mode = i16_modes[m];
+            op.blk = b;
+            i16_ops.push_back(op);
+          end
+    // chroma jobs likewise, blocks 0 to 7 of one mode each
     for (int mode = 0; mode < 4; mode++)
       if (chroma_mode_ok(mode, mb_av))
-        for (int b = 0; b < 8; b++) chroma_ops.insert($urandom_range(0, chroma_ops.size()), 8 * mode + b);
+        chroma_modes.insert($urandom_range(0, chroma_modes.size()), mode);
+    foreach (chroma_modes[m]) for (int b = 0; b < 8; b++) chroma_ops.push_back(8 * chroma_modes[m] + b);
 
     while (blk < 16 || chroma_ops.size() != 0 || i16_ops.size() != 0) begin
       bit luma_busy;
