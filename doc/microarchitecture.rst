@@ -390,7 +390,8 @@ candidates. The MB decision waits for both.
 -------------
 
 Table 8 lists the predictor ports. The prediction appears one cycle after
-the request. Modes whose samples are unavailable produce a don't-care block
+the request, and ``ipred_l_pred`` counts only in a cycle with
+``ipred_l_valid``. Modes whose samples are unavailable produce a don't-care block
 and are never requested by the sequencers.
 
 Table 8. Predictor ports.

@@ -356,10 +356,10 @@ module tq_ipred (
     end
   end
 
+  // The block loads in every cycle and counts only with ipred_l_valid. A load
+  // enable would put the fan-out of the request flop in front of all 128 bits.
   always @(posedge clk) begin
-    if (cost_ipl_valid) begin
-      ipred_l_pred <= cost_ipl_i16 ? i16_pred : i4_pred;
-    end
+    ipred_l_pred <= cost_ipl_i16 ? i16_pred : i4_pred;
   end
 
   // ---------------------------------------------------------------------------

@@ -29,6 +29,7 @@ module tq_ipred_i4 (
   localparam integer DC4_W = 11;
   localparam integer DC_ROWS = 9;
   localparam integer DC_LEVELS = 4;
+  localparam integer DC_ADD_LEVELS = 4;
   localparam integer ROW_W = 128;
   localparam integer EDGE_N = 13;
   localparam integer TAP_RAW = 0;
@@ -99,16 +100,29 @@ module tq_ipred_i4 (
   // from the MB start, then the block after each commit. The stored samples
   // of the following block are gathered a cycle ahead, so that the commit
   // cycle only merges the winner's samples and filters.
-  reg  [3:0] current_blk;
+  reg [3:0] current_blk;
   wire [3:0] following_blk = current_blk + 4'd1;
+
+  // The winner just committed is the left neighbor of an odd block, and the
+  // top-right neighbor of blocks 2, 6, 10 and 14. No other sample of the
+  // following block comes from it. Both flags are kept as flops beside the
+  // count, to take the decode off the merge in the commit cycle.
+  reg winner_left;
+  reg winner_topright;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      current_blk <= 4'd0;
+      current_blk     <= 4'd0;
+      winner_left     <= 1'b1;
+      winner_topright <= 1'b0;
     end else if (mb_start) begin
-      current_blk <= 4'd0;
+      current_blk     <= 4'd0;
+      winner_left     <= 1'b1;
+      winner_topright <= 1'b0;
     end else if (commit) begin
-      current_blk <= following_blk;
+      current_blk     <= following_blk;
+      winner_left     <= ~following_blk[0];
+      winner_topright <= (following_blk[1:0] == 2'b01);
     end
   end
 
@@ -195,12 +209,6 @@ module tq_ipred_i4 (
   // ---------------------------------------------------------------------------
   // Edge of the block that the taps take next
   // ---------------------------------------------------------------------------
-  // The winner just committed is the left neighbor of an odd block, and the
-  // top-right neighbor of blocks 2, 6, 10 and 14. No other sample of the
-  // following block comes from it.
-  wire winner_left = ~current_blk[0];
-  wire winner_topright = (current_blk[1:0] == 2'b01);
-
   // Block 0 from the context, in the cycle it arrives
   wire [31:0] first_top_far = avail[TQ_AV_TOP] ? top_y[63:32] : {4{top_y[31:24]}};
 
@@ -322,9 +330,18 @@ module tq_ipred_i4 (
 
   // The low bits of the rounded sum drop in the shift
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [DC4_W-1:0] dc_total = dc_sum + dc_carry;
+  wire [DC4_W-1:0] dc_total;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [      7:0] dc_value;
+
+  tq_add_prefix #(
+      .WIDTH (DC4_W),
+      .LEVELS(DC_ADD_LEVELS)
+  ) u_dc_total (
+      .a  (dc_sum),
+      .b  (dc_carry),
+      .sum(dc_total)
+  );
+  reg [7:0] dc_value;
 
   always @(posedge clk) begin
     if (taps_load) begin
