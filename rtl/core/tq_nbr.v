@@ -340,8 +340,11 @@ module tq_nbr (
   // A slot counts only if its own picture wrote it, which the stored row tag alone cannot tell
   // once a picture of the same parity has gone by. One vector per parity keeps the last MB of a
   // picture correct after the next picture has started.
-  wire rd_parity = ram_free ? slot_row_q[fe_slot_q][TQ_MBY_W] : wb_parity;
-  wire written_at = rd_parity ? written1_q[line_addr] : written0_q[line_addr];
+  // The fetch reads and the write-back read look a slot up by their own address flops, so that
+  // the write-back state does not select the address of the lookup.
+  wire fetch_parity = slot_row_q[fe_slot_q][TQ_MBY_W];
+  wire fetch_written = fetch_parity ? written1_q[fe_addr_q] : written0_q[fe_addr_q];
+  wire wb_written = wb_parity ? written1_q[wb_x_q] : written0_q[wb_x_q];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -349,7 +352,7 @@ module tq_nbr (
       written1_q   <= {LINE_DEPTH{1'b0}};
       rd_written_q <= 1'b0;
     end else begin
-      rd_written_q <= written_at;
+      rd_written_q <= fetch_written;
       if (pic_start & ~parity) begin
         written0_q <= {LINE_DEPTH{1'b0}};
       end
@@ -542,7 +545,7 @@ module tq_nbr (
       endcase
 
       if (wb_read) begin
-        corner_written_q <= written_at;
+        corner_written_q <= wb_written;
       end
 
       // Tags of the left and corner contexts, dropped when a picture of their parity starts
