@@ -370,13 +370,28 @@ module tq_pre_spp (
   // the next MB of the slot rewrites before it is done
   wire store = valid_p5;
 
+  // The entry to write is decoded a stage early, so that no address decode
+  // drives the write enables of the 32 entries
+  localparam integer ENTRY_IDX_W = 1 + BLK_IDX_W;
+
+  wire store_p4 = valid_p4 & ~slot_clear[slot_p4];
+  reg [SLOTS*BLOCKS-1:0] store_entry_p5;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_entry_p5 <= {(SLOTS * BLOCKS) {1'b0}};
+    end else begin
+      for (i = 0; i < SLOTS * BLOCKS; i = i + 1) begin
+        store_entry_p5[i] <= store_p4 & ({slot_p4, blk_p4} == i[ENTRY_IDX_W-1:0]);
+      end
+    end
+  end
+
   always @(posedge clk) begin
-    if (store) begin
-      entry_q[{
-        slot_p5, blk_p5
-      }] <= {
-        first_mode, second_mode, second_ok_p5, first_cost, second_cost
-      };
+    for (i = 0; i < SLOTS * BLOCKS; i = i + 1) begin
+      if (store_entry_p5[i]) begin
+        entry_q[i] <= {first_mode, second_mode, second_ok_p5, first_cost, second_cost};
+      end
     end
   end
 
