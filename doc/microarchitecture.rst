@@ -424,12 +424,12 @@ low. A commit in cycle t is seen by a request in cycle t+1. Both sequencers
 wait for ``ipred_ready`` before their first request of an MB. Every I4
 request names the first block of the MB not yet committed, and a commit comes
 at least two cycles after ``cost_mb_start`` and after the previous commit.
-tq_ipred forms the taps of that block in the cycle of the MB start or of the
-commit before it, so an I4 request only selects by mode. The I16 requests of
-a mode name its 16 blocks in raster order, and a chroma job requests blocks 0
-to 7 in order. tq_ipred counts both itself and selects the samples and plane
-terms of the next block a cycle ahead, so ``cost_ipl_blk`` and
-``inter_ipc_blk`` are only checked against those counts.
+tq_ipred forms the taps of that block two cycles after the MB start or in the
+cycle of the commit before it, so an I4 request only selects by mode. The I16
+requests of a mode name its 16 blocks in raster order, and a chroma job
+requests blocks 0 to 7 in order. tq_ipred counts both itself and selects
+the samples and plane terms of the next block a cycle ahead, so
+``cost_ipl_blk`` and ``inter_ipc_blk`` are only checked against those counts.
 
 4.3 TQR loop
 ------------

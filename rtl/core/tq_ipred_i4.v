@@ -97,32 +97,42 @@ module tq_ipred_i4 (
   // Block sequence
   // ---------------------------------------------------------------------------
   // The taps are formed for the block that the next I4 request names: block 0
-  // from the MB start, then the block after each commit. The stored samples
+  // after the MB start, then the block after each commit. The stored samples
   // of the following block are gathered a cycle ahead, so that the commit
-  // cycle only merges the winner's samples and filters.
+  // cycle only merges the winner's samples and filters. The MB start sets
+  // the count to 15, so that block 0 is gathered like any following block,
+  // and two cycles later loads its taps as a commit would.
+  localparam [3:0] BEFORE_FIRST = 4'd15;
+
   reg [3:0] current_blk;
   wire [3:0] following_blk = current_blk + 4'd1;
+  reg [1:0] start_delay;
+  wire first_load = start_delay[1];
 
   // The winner just committed is the left neighbor of an odd block, and the
   // top-right neighbor of blocks 2, 6, 10 and 14. No other sample of the
-  // following block comes from it. Both flags are kept as flops beside the
-  // count, to take the decode off the merge in the commit cycle.
+  // following block comes from it.
   reg winner_left;
   reg winner_topright;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      current_blk     <= 4'd0;
-      winner_left     <= 1'b1;
+      start_delay     <= 2'b00;
+      current_blk     <= BEFORE_FIRST;
+      winner_left     <= 1'b0;
       winner_topright <= 1'b0;
     end else if (mb_start) begin
-      current_blk     <= 4'd0;
-      winner_left     <= 1'b1;
+      start_delay     <= 2'b01;
+      current_blk     <= BEFORE_FIRST;
+      winner_left     <= 1'b0;
       winner_topright <= 1'b0;
-    end else if (commit) begin
-      current_blk     <= following_blk;
-      winner_left     <= ~following_blk[0];
-      winner_topright <= (following_blk[1:0] == 2'b01);
+    end else begin
+      start_delay <= {start_delay[0], 1'b0};
+      if (first_load | commit) begin
+        current_blk     <= following_blk;
+        winner_left     <= ~following_blk[0];
+        winner_topright <= (following_blk[1:0] == 2'b01);
+      end
     end
   end
 
@@ -209,15 +219,12 @@ module tq_ipred_i4 (
   // ---------------------------------------------------------------------------
   // Edge of the block that the taps take next
   // ---------------------------------------------------------------------------
-  // Block 0 from the context, in the cycle it arrives
-  wire [31:0] first_top_far = avail[TQ_AV_TOP] ? top_y[63:32] : {4{top_y[31:24]}};
+  wire [7:0] corner = ahead_corner;
+  wire [31:0] top_near = ahead_top_near;
+  wire [31:0] top_far = winner_topright ? rec_bottom : ahead_top_far;
+  wire [31:0] left_window_next = winner_left ? rec_right : ahead_left;
 
-  wire [7:0] corner = mb_start ? topleft_y : ahead_corner;
-  wire [31:0] top_near = mb_start ? top_y[31:0] : ahead_top_near;
-  wire [31:0] top_far = mb_start ? first_top_far : winner_topright ? rec_bottom : ahead_top_far;
-  wire [31:0] left_window_next = mb_start ? left_y[31:0] : winner_left ? rec_right : ahead_left;
-
-  wire taps_load = mb_start | commit;
+  wire taps_load = first_load | commit;
 
   // Edge e[0..12] = L3 L2 L1 L0 M T0..T7
   wire [8*EDGE_N-1:0] edge_line = {
@@ -283,12 +290,8 @@ module tq_ipred_i4 (
   // DC
   // ---------------------------------------------------------------------------
   // The sum is reduced in carry-save form before its one carry chain
-  wire [1:0] top_weight = mb_start ? edge_weight(
-      avail[TQ_AV_TOP], avail[TQ_AV_LEFT]
-  ) : ahead_top_weight;
-  wire [1:0] left_weight = mb_start ? edge_weight(
-      avail[TQ_AV_LEFT], avail[TQ_AV_TOP]
-  ) : ahead_left_weight;
+  wire [1:0] top_weight = ahead_top_weight;
+  wire [1:0] left_weight = ahead_left_weight;
   wire dc_missing = (top_weight == 2'd0) && (left_weight == 2'd0);
 
   function [DC4_W-1:0] weighted;
@@ -341,6 +344,7 @@ module tq_ipred_i4 (
       .b  (dc_carry),
       .sum(dc_total)
   );
+
   reg [7:0] dc_value;
 
   always @(posedge clk) begin
