@@ -279,9 +279,12 @@ module tq_ipred (
   // samples and plane terms of the next block are selected a cycle ahead
   reg  [3:0] i16_raster;
   wire       i16_request = cost_ipl_valid & cost_ipl_i16;
-  wire [3:0] i16_ahead = i16_raster + {3'd0, i16_request};
-  wire [1:0] ahead_x = i16_ahead[1:0];
-  wire [1:0] ahead_y = i16_ahead[3:2];
+  wire [3:0] i16_after = i16_raster + 4'd1;
+  wire [3:0] i16_ahead = i16_request ? i16_after : i16_raster;
+  wire [1:0] stay_x = i16_raster[1:0];
+  wire [1:0] stay_y = i16_raster[3:2];
+  wire [1:0] step_x = i16_after[1:0];
+  wire [1:0] step_y = i16_after[3:2];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -298,11 +301,13 @@ module tq_ipred (
   reg [4*TERM_W-1:0] luma_column_q;
   reg [4*TERM_W-1:0] luma_row_q;
 
+  // Both candidates are selected by the count alone, and the request picks
+  // one of them last, to keep its fan-out off the selects
   always @(posedge clk) begin
-    luma_top_q    <= nbr_top_y[{ahead_x, 5'd0}+:32];
-    luma_left_q   <= nbr_left_y[{ahead_y, 5'd0}+:32];
-    luma_column_q <= pick_terms(column_y, ahead_x);
-    luma_row_q    <= pick_terms(row_y, ahead_y);
+    luma_top_q <= i16_request ? nbr_top_y[{step_x, 5'd0}+:32] : nbr_top_y[{stay_x, 5'd0}+:32];
+    luma_left_q <= i16_request ? nbr_left_y[{step_y, 5'd0}+:32] : nbr_left_y[{stay_y, 5'd0}+:32];
+    luma_column_q <= i16_request ? pick_terms(column_y, step_x) : pick_terms(column_y, stay_x);
+    luma_row_q <= i16_request ? pick_terms(row_y, step_y) : pick_terms(row_y, stay_y);
   end
 
   wire [ 4*TERM_W-1:0] luma_column = terms_direct ? column_y[0+:4*TERM_W] : luma_column_q;

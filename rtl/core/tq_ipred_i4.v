@@ -182,21 +182,8 @@ module tq_ipred_i4 (
   wire [71:0] above_window = above_line[{1'b0, block_x, 5'd0}+:72];
   wire [31:0] left_window = left_line[{block_y, 5'd0}+:32];
 
-  // Weights of the DC sum: a sample counts once with both edges, twice with one
-  function [1:0] edge_weight;
-    input own_edge;
-    input other_edge;
-    begin
-      if (!own_edge) begin
-        edge_weight = 2'd0;
-      end else if (other_edge) begin
-        edge_weight = 2'd1;
-      end else begin
-        edge_weight = 2'd2;
-      end
-    end
-  endfunction
-
+  // Weights of the DC sum: a sample counts once with both edges, twice with one.
+  // They are kept as one flag per weight, so that no decode drives the sum.
   wire ahead_has_top = (block_y != 2'd0) || avail[TQ_AV_TOP];
   wire ahead_has_left = (block_x != 2'd0) || avail[TQ_AV_LEFT];
 
@@ -204,16 +191,18 @@ module tq_ipred_i4 (
   reg [31:0] ahead_top_near;
   reg [31:0] ahead_top_far;
   reg [31:0] ahead_left;
-  reg [1:0] ahead_top_weight;
-  reg [1:0] ahead_left_weight;
+  reg ahead_both;
+  reg ahead_top_only;
+  reg ahead_left_only;
 
   always @(posedge clk) begin
-    ahead_corner      <= above_window[7:0];
-    ahead_top_near    <= above_window[39:8];
-    ahead_top_far     <= topright_ok ? above_window[71:40] : {4{above_window[39:32]}};
-    ahead_left        <= left_window;
-    ahead_top_weight  <= edge_weight(ahead_has_top, ahead_has_left);
-    ahead_left_weight <= edge_weight(ahead_has_left, ahead_has_top);
+    ahead_corner    <= above_window[7:0];
+    ahead_top_near  <= above_window[39:8];
+    ahead_top_far   <= topright_ok ? above_window[71:40] : {4{above_window[39:32]}};
+    ahead_left      <= left_window;
+    ahead_both      <= ahead_has_top & ahead_has_left;
+    ahead_top_only  <= ahead_has_top & ~ahead_has_left;
+    ahead_left_only <= ahead_has_left & ~ahead_has_top;
   end
 
   // ---------------------------------------------------------------------------
@@ -290,32 +279,27 @@ module tq_ipred_i4 (
   // DC
   // ---------------------------------------------------------------------------
   // The sum is reduced in carry-save form before its one carry chain
-  wire [1:0] top_weight = ahead_top_weight;
-  wire [1:0] left_weight = ahead_left_weight;
-  wire dc_missing = (top_weight == 2'd0) && (left_weight == 2'd0);
+  wire dc_missing = ~(ahead_both | ahead_top_only | ahead_left_only);
 
   function [DC4_W-1:0] weighted;
     input [7:0] sample;
-    input [1:0] weight;
+    input single;
+    input double;
     begin
-      case (weight)
-        2'd1: weighted = {3'b000, sample};
-        2'd2: weighted = {2'b00, sample, 1'b0};
-        default: weighted = {DC4_W{1'b0}};
-      endcase
+      weighted = ({3'b000, sample} & {DC4_W{single}}) | ({2'b00, sample, 1'b0} & {DC4_W{double}});
     end
   endfunction
 
   wire [DC_ROWS*DC4_W-1:0] dc_rows = {
     dc_missing ? MISSING4 : ROUND4,
-    weighted(top_near[31:24], top_weight),
-    weighted(top_near[23:16], top_weight),
-    weighted(top_near[15:8], top_weight),
-    weighted(top_near[7:0], top_weight),
-    weighted(left_window_next[31:24], left_weight),
-    weighted(left_window_next[23:16], left_weight),
-    weighted(left_window_next[15:8], left_weight),
-    weighted(left_window_next[7:0], left_weight)
+    weighted(top_near[31:24], ahead_both, ahead_top_only),
+    weighted(top_near[23:16], ahead_both, ahead_top_only),
+    weighted(top_near[15:8], ahead_both, ahead_top_only),
+    weighted(top_near[7:0], ahead_both, ahead_top_only),
+    weighted(left_window_next[31:24], ahead_both, ahead_left_only),
+    weighted(left_window_next[23:16], ahead_both, ahead_left_only),
+    weighted(left_window_next[15:8], ahead_both, ahead_left_only),
+    weighted(left_window_next[7:0], ahead_both, ahead_left_only)
   };
 
   wire [DC4_W-1:0] dc_sum;
