@@ -373,10 +373,8 @@ module tq_ipred (
   // A chroma job requests blocks 0 to 7 in order, so the next block is
   // selected a cycle ahead, as for I16
   reg  [2:0] chroma_blk;
-  wire [2:0] chroma_ahead = chroma_blk + {2'd0, inter_ipc_valid};
-  wire       ahead_cr = chroma_ahead[2];
-  wire       ahead_cx = chroma_ahead[0];
-  wire       ahead_cy = chroma_ahead[1];
+  wire [2:0] chroma_after = chroma_blk + 3'd1;
+  wire [2:0] chroma_ahead = inter_ipc_valid ? chroma_after : chroma_blk;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -388,10 +386,61 @@ module tq_ipred (
     end
   end
 
-  wire [63:0] chroma_top_line = ahead_cr ? nbr_top_cr : nbr_top_cb;
-  wire [63:0] chroma_left_line = ahead_cr ? nbr_left_cr : nbr_left_cb;
-  wire [8*TERM_W-1:0] chroma_column_line = ahead_cr ? column_cr : column_cb;
-  wire [8*TERM_W-1:0] chroma_row_line = ahead_cr ? row_cr : row_cb;
+  // Samples, plane terms and DC of one chroma block
+  function [2*32+2*4*TERM_W+8-1:0] chroma_terms;
+    input [2:0] blk;
+    input [63:0] top_cb;
+    input [63:0] top_cr;
+    input [63:0] left_cb;
+    input [63:0] left_cr;
+    input [8*TERM_W-1:0] terms_column_cb;
+    input [8*TERM_W-1:0] terms_column_cr;
+    input [8*TERM_W-1:0] terms_row_cb;
+    input [8*TERM_W-1:0] terms_row_cr;
+    input [63:0] dc;
+    reg [63:0] top_line;
+    reg [63:0] left_line;
+    reg [8*TERM_W-1:0] column_line;
+    reg [8*TERM_W-1:0] row_line;
+    begin
+      top_line = blk[2] ? top_cr : top_cb;
+      left_line = blk[2] ? left_cr : left_cb;
+      column_line = blk[2] ? terms_column_cr : terms_column_cb;
+      row_line = blk[2] ? terms_row_cr : terms_row_cb;
+      chroma_terms = {
+        top_line[{blk[0], 5'd0}+:32],
+        left_line[{blk[1], 5'd0}+:32],
+        column_line[{blk[0], 2'd0}*TERM_W+:4*TERM_W],
+        row_line[{blk[1], 2'd0}*TERM_W+:4*TERM_W],
+        dc[{blk, 3'd0}+:8]
+      };
+    end
+  endfunction
+
+  wire [2*32+2*4*TERM_W+8-1:0] chroma_stay = chroma_terms(
+      chroma_blk,
+      nbr_top_cb,
+      nbr_top_cr,
+      nbr_left_cb,
+      nbr_left_cr,
+      column_cb,
+      column_cr,
+      row_cb,
+      row_cr,
+      dc_c
+  );
+  wire [2*32+2*4*TERM_W+8-1:0] chroma_step = chroma_terms(
+      chroma_after,
+      nbr_top_cb,
+      nbr_top_cr,
+      nbr_left_cb,
+      nbr_left_cr,
+      column_cb,
+      column_cr,
+      row_cb,
+      row_cr,
+      dc_c
+  );
 
   reg [31:0] chroma_top_q;
   reg [31:0] chroma_left_q;
@@ -399,12 +448,10 @@ module tq_ipred (
   reg [4*TERM_W-1:0] chroma_row_q;
   reg [7:0] chroma_dc_q;
 
+  // As for I16, the request picks between the two selects last
   always @(posedge clk) begin
-    chroma_top_q    <= chroma_top_line[{ahead_cx, 5'd0}+:32];
-    chroma_left_q   <= chroma_left_line[{ahead_cy, 5'd0}+:32];
-    chroma_column_q <= chroma_column_line[{ahead_cx, 2'd0}*TERM_W+:4*TERM_W];
-    chroma_row_q    <= chroma_row_line[{ahead_cy, 2'd0}*TERM_W+:4*TERM_W];
-    chroma_dc_q     <= dc_c[{chroma_ahead, 3'd0}+:8];
+    {chroma_top_q, chroma_left_q, chroma_column_q, chroma_row_q, chroma_dc_q} <=
+        inter_ipc_valid ? chroma_step : chroma_stay;
   end
 
   wire [ 4*TERM_W-1:0] chroma_column = terms_direct ? column_cb[0+:4*TERM_W] : chroma_column_q;
