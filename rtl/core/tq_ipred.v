@@ -74,7 +74,7 @@ module tq_ipred (
   input wire cost_ipl_i16;
   input wire [TQ_I4MODE_W-1:0] cost_ipl_mode;
   // The blocks arrive in a fixed order, which the predictor counts itself, so
-  // the block indices are read only by the bound checker
+  // the block indices here and of the commits are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [3:0] cost_ipl_blk;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -83,7 +83,9 @@ module tq_ipred (
 
   // committed I4 blocks
   input wire cost_ip_commit;
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [3:0] cost_ip_commit_blk;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [TQ_BLK_W-1:0] cost_ip_commit_rec;
 
   // chroma requests
@@ -261,7 +263,6 @@ module tq_ipred (
       .rst_n     (rst_n),
       .mb_start  (cost_mb_start),
       .commit    (cost_ip_commit),
-      .commit_blk(cost_ip_commit_blk),
       .commit_rec(cost_ip_commit_rec),
       .avail     (nbr_avail),
       .top_y     (nbr_top_y),

@@ -7,7 +7,6 @@ module tq_ipred_i4 (
     rst_n,
     mb_start,
     commit,
-    commit_blk,
     commit_rec,
     avail,
     top_y,
@@ -38,15 +37,13 @@ module tq_ipred_i4 (
   localparam integer TAP_F3 = TAP_F2 + MEAN_N;
   localparam integer TAP_N = TAP_F3 + EDGE_N;
 
-  // With neither edge, 2 x 512 + 4 gives the DC value 128
-  localparam [DC4_W-1:0] MISSING4 = 11'd1028;
+  localparam [7:0] DC_MISSING = 8'd128;
   localparam [DC4_W-1:0] ROUND4 = 11'd4;
 
   input wire clk;
   input wire rst_n;
   input wire mb_start;
   input wire commit;
-  input wire [3:0] commit_blk;
 
   // Only the right column and the bottom row of a committed block are kept
   /* verilator lint_off UNUSEDSIGNAL */
@@ -68,24 +65,29 @@ module tq_ipred_i4 (
   reg [3*ROW_W-1:0] bottom_row;
   reg [3*ROW_W-1:0] right_column;
 
-  wire [1:0] commit_x = {commit_blk[2], commit_blk[0]};
-  wire [1:0] commit_y = {commit_blk[3], commit_blk[1]};
-
   wire [31:0] rec_bottom = commit_rec[96+:32];
   wire [31:0] rec_right = {
     commit_rec[127:120], commit_rec[95:88], commit_rec[63:56], commit_rec[31:24]
   };
+
+  // A commit always names the open block, the one before following_blk
+  // below, so the store enables come from a one-hot copy of it rather than
+  // from the commit index
+  reg [15:0] open_hot;
 
   genvar gr;
   genvar gc;
   generate
     for (gr = 0; gr < 3; gr = gr + 1) begin : g_store_line
       for (gc = 0; gc < 4; gc = gc + 1) begin : g_store_block
+        localparam integer BOTTOM_BLK = 8 * (gr / 2) + 4 * (gc / 2) + 2 * (gr % 2) + (gc % 2);
+        localparam integer RIGHT_BLK = 8 * (gc / 2) + 4 * (gr / 2) + 2 * (gc % 2) + (gr % 2);
+
         always @(posedge clk) begin
-          if (commit && commit_y == gr && commit_x == gc) begin
+          if (commit && open_hot[BOTTOM_BLK]) begin
             bottom_row[ROW_W*gr+32*gc+:32] <= rec_bottom;
           end
-          if (commit && commit_x == gr && commit_y == gc) begin
+          if (commit && open_hot[RIGHT_BLK]) begin
             right_column[ROW_W*gr+32*gc+:32] <= rec_right;
           end
         end
@@ -100,12 +102,11 @@ module tq_ipred_i4 (
   // after the MB start, then the block after each commit. The stored samples
   // of the following block are gathered a cycle ahead, so that the commit
   // cycle only merges the winner's samples and filters. The MB start sets
-  // the count to 15, so that block 0 is gathered like any following block,
-  // and two cycles later loads its taps as a commit would.
-  localparam [3:0] BEFORE_FIRST = 4'd15;
-
-  reg [3:0] current_blk;
-  wire [3:0] following_blk = current_blk + 4'd1;
+  // the following block to 0, so that block 0 is gathered like any other,
+  // and two cycles later loads its taps as a commit would. The count is kept
+  // as the following block, one ahead of the open block, to keep the
+  // increment off the gather selects.
+  reg [3:0] following_blk;
   reg [1:0] start_delay;
   wire first_load = start_delay[1];
 
@@ -118,18 +119,21 @@ module tq_ipred_i4 (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_delay     <= 2'b00;
-      current_blk     <= BEFORE_FIRST;
+      following_blk   <= 4'd0;
+      open_hot        <= 16'h8000;
       winner_left     <= 1'b0;
       winner_topright <= 1'b0;
     end else if (mb_start) begin
       start_delay     <= 2'b01;
-      current_blk     <= BEFORE_FIRST;
+      following_blk   <= 4'd0;
+      open_hot        <= 16'h8000;
       winner_left     <= 1'b0;
       winner_topright <= 1'b0;
     end else begin
       start_delay <= {start_delay[0], 1'b0};
       if (first_load | commit) begin
-        current_blk     <= following_blk;
+        following_blk   <= following_blk + 4'd1;
+        open_hot        <= {open_hot[14:0], open_hot[15]};
         winner_left     <= ~following_blk[0];
         winner_topright <= (following_blk[1:0] == 2'b01);
       end
@@ -206,24 +210,32 @@ module tq_ipred_i4 (
   end
 
   // ---------------------------------------------------------------------------
-  // Edge of the block that the taps take next
+  // Edges of the block that the taps take next
   // ---------------------------------------------------------------------------
-  wire [7:0] corner = ahead_corner;
-  wire [31:0] top_near = ahead_top_near;
-  wire [31:0] top_far = winner_topright ? rec_bottom : ahead_top_far;
-  wire [31:0] left_window_next = winner_left ? rec_right : ahead_left;
-
+  // Taps and DC are formed both from the gathered samples and with the
+  // winner's samples in place, and winner_left or winner_topright picks one
+  // last. This keeps the fan-out of those flags off the filters and the sums.
   wire taps_load = first_load | commit;
 
   // Edge e[0..12] = L3 L2 L1 L0 M T0..T7
-  wire [8*EDGE_N-1:0] edge_line = {
-    top_far,
-    top_near,
-    corner,
-    left_window_next[7:0],
-    left_window_next[15:8],
-    left_window_next[23:16],
-    left_window_next[31:24]
+  wire [8*EDGE_N-1:0] edge_gathered = {
+    ahead_top_far,
+    ahead_top_near,
+    ahead_corner,
+    ahead_left[7:0],
+    ahead_left[15:8],
+    ahead_left[23:16],
+    ahead_left[31:24]
+  };
+
+  wire [8*EDGE_N-1:0] edge_winner = {
+    rec_bottom,
+    ahead_top_near,
+    ahead_corner,
+    rec_right[7:0],
+    rec_right[15:8],
+    rec_right[23:16],
+    rec_right[31:24]
   };
 
   // ---------------------------------------------------------------------------
@@ -251,26 +263,108 @@ module tq_ipred_i4 (
     end
   endfunction
 
+  // Each filter has its own adder, built from the shared carry-save and prefix
+  // cells, so that synthesis does not share one filter behind the winner select
+  localparam integer FILTER_W = 10;
+  localparam integer MEAN_W = 9;
+  localparam integer FILTER_LEVELS = 4;
+
+  wire [2*8*EDGE_N-1:0] edges = {edge_winner, edge_gathered};
+
+  // Only the taps near either end are used from the winner's edge
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ 2*8*TAP_N-1:0] edge_taps;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar v;
+  genvar e;
+  generate
+    for (v = 0; v < 2; v = v + 1) begin : g_edge
+      wire [8*EDGE_N-1:0] line = edges[8*EDGE_N*v+:8*EDGE_N];
+
+      for (e = 0; e < EDGE_N; e = e + 1) begin : g_position
+        wire [7:0] lower = edge_at(line, e - 1);
+        wire [7:0] middle = edge_at(line, e);
+        wire [7:0] upper = edge_at(line, e + 1);
+        wire [FILTER_W-1:0] filter_sum;
+        wire [FILTER_W-1:0] filter_carry;
+
+        // The low bits of the rounded sums drop in the shift
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [FILTER_W-1:0] filter3;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        tq_csa_tree #(
+            .ROWS  (4),
+            .WIDTH (FILTER_W),
+            .LEVELS(2)
+        ) u_filter_rows (
+            .rows ({10'd2, 2'b00, lower, 1'b0, middle, 1'b0, 2'b00, upper}),
+            .sum  (filter_sum),
+            .carry(filter_carry)
+        );
+
+        tq_add_prefix #(
+            .WIDTH (FILTER_W),
+            .LEVELS(FILTER_LEVELS)
+        ) u_filter (
+            .a  (filter_sum),
+            .b  (filter_carry),
+            .sum(filter3)
+        );
+
+        assign edge_taps[8*(TAP_N*v+TAP_RAW+e)+:8] = middle;
+        assign edge_taps[8*(TAP_N*v+TAP_F3+e)+:8]  = filter3[9:2];
+
+        if (e < MEAN_N) begin : g_mean
+          wire [MEAN_W-1:0] mean_sum;
+          wire [MEAN_W-1:0] mean_carry;
+
+          /* verilator lint_off UNUSEDSIGNAL */
+          wire [MEAN_W-1:0] mean2;
+          /* verilator lint_on UNUSEDSIGNAL */
+
+          tq_csa_tree #(
+              .ROWS  (3),
+              .WIDTH (MEAN_W),
+              .LEVELS(1)
+          ) u_mean_rows (
+              .rows ({9'd1, 1'b0, middle, 1'b0, upper}),
+              .sum  (mean_sum),
+              .carry(mean_carry)
+          );
+
+          tq_add_prefix #(
+              .WIDTH (MEAN_W),
+              .LEVELS(FILTER_LEVELS)
+          ) u_mean (
+              .a  (mean_sum),
+              .b  (mean_carry),
+              .sum(mean2)
+          );
+
+          assign edge_taps[8*(TAP_N*v+TAP_F2+e)+:8] = mean2[8:1];
+        end
+      end
+    end
+  endgenerate
+
+  // A tap reads the winner's left column if it spans e[0..3], and its bottom
+  // row if it spans e[9..12]. No tap spans both.
   genvar t;
   generate
-    for (t = 0; t < EDGE_N; t = t + 1) begin : g_tap
-      wire [7:0] lower = edge_at(edge_line, t - 1);
-      wire [7:0] middle = edge_at(edge_line, t);
-      wire [7:0] upper = edge_at(edge_line, t + 1);
+    for (t = 0; t < TAP_N; t = t + 1) begin : g_tap
+      localparam integer POSITION = (t < TAP_F2) ? t - TAP_RAW : (t < TAP_F3) ? t - TAP_F2 :
+          t - TAP_F3;
+      localparam integer FIRST = (t < TAP_F3) ? POSITION : POSITION - 1;
+      localparam integer LAST = (t < TAP_F2) ? POSITION : POSITION + 1;
 
-      // The low bits of the rounded sums drop in the shift
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [9:0] filter3 = {2'b00, lower} + {1'b0, middle, 1'b0} + {2'b00, upper} + 10'd2;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      assign taps[8*(TAP_RAW+t)+:8] = middle;
-      assign taps[8*(TAP_F3+t)+:8]  = filter3[9:2];
-
-      if (t < MEAN_N) begin : g_mean
-        /* verilator lint_off UNUSEDSIGNAL */
-        wire [8:0] mean2 = {1'b0, middle} + {1'b0, upper} + 9'd1;
-        /* verilator lint_on UNUSEDSIGNAL */
-        assign taps[8*(TAP_F2+t)+:8] = mean2[8:1];
+      if (FIRST <= 3) begin : g_left
+        assign taps[8*t+:8] = winner_left ? edge_taps[8*(TAP_N+t)+:8] : edge_taps[8*t+:8];
+      end else if (LAST >= 9) begin : g_topright
+        assign taps[8*t+:8] = winner_topright ? edge_taps[8*(TAP_N+t)+:8] : edge_taps[8*t+:8];
+      end else begin : g_gathered
+        assign taps[8*t+:8] = edge_taps[8*t+:8];
       end
     end
   endgenerate
@@ -278,63 +372,124 @@ module tq_ipred_i4 (
   // ---------------------------------------------------------------------------
   // DC
   // ---------------------------------------------------------------------------
-  // The sum is reduced in carry-save form before its one carry chain
-  wire dc_missing = ~(ahead_both | ahead_top_only | ahead_left_only);
+  // Each form of the sum is reduced in carry-save form before its one carry
+  // chain. With both edges (T + L + 4) >> 3, with one (T + 2) >> 2.
+  localparam integer DC_BOTH_N = 2;
+  localparam integer DC_ONE_N = 3;
+  localparam integer DC_ONE_ROWS = 5;
+  localparam integer DC_ONE_LEVELS = 3;
+  localparam [DC4_W-1:0] ROUND2 = 11'd2;
 
-  function [DC4_W-1:0] weighted;
-    input [7:0] sample;
-    input single;
-    input double;
-    begin
-      weighted = ({3'b000, sample} & {DC4_W{single}}) | ({2'b00, sample, 1'b0} & {DC4_W{double}});
+  wire [DC_BOTH_N*8-1:0] dc_both;
+  wire [ DC_ONE_N*8-1:0] dc_one;
+
+  genvar d;
+  generate
+    for (d = 0; d < DC_BOTH_N; d = d + 1) begin : g_dc_both
+      wire [31:0] left = (d == 0) ? ahead_left : rec_right;
+      wire [DC_ROWS*DC4_W-1:0] rows = {
+        ROUND4,
+        {3'b000, ahead_top_near[31:24]},
+        {3'b000, ahead_top_near[23:16]},
+        {3'b000, ahead_top_near[15:8]},
+        {3'b000, ahead_top_near[7:0]},
+        {3'b000, left[31:24]},
+        {3'b000, left[23:16]},
+        {3'b000, left[15:8]},
+        {3'b000, left[7:0]}
+      };
+      wire [DC4_W-1:0] sum;
+      wire [DC4_W-1:0] carry;
+
+      // The low bits of the rounded sum drop in the shift
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [DC4_W-1:0] total;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      tq_csa_tree #(
+          .ROWS  (DC_ROWS),
+          .WIDTH (DC4_W),
+          .LEVELS(DC_LEVELS)
+      ) u_rows (
+          .rows (rows),
+          .sum  (sum),
+          .carry(carry)
+      );
+
+      tq_add_prefix #(
+          .WIDTH (DC4_W),
+          .LEVELS(DC_ADD_LEVELS)
+      ) u_total (
+          .a  (sum),
+          .b  (carry),
+          .sum(total)
+      );
+
+      assign dc_both[8*d+:8] = total[DC4_W-1:3];
     end
-  endfunction
 
-  wire [DC_ROWS*DC4_W-1:0] dc_rows = {
-    dc_missing ? MISSING4 : ROUND4,
-    weighted(top_near[31:24], ahead_both, ahead_top_only),
-    weighted(top_near[23:16], ahead_both, ahead_top_only),
-    weighted(top_near[15:8], ahead_both, ahead_top_only),
-    weighted(top_near[7:0], ahead_both, ahead_top_only),
-    weighted(left_window_next[31:24], ahead_both, ahead_left_only),
-    weighted(left_window_next[23:16], ahead_both, ahead_left_only),
-    weighted(left_window_next[15:8], ahead_both, ahead_left_only),
-    weighted(left_window_next[7:0], ahead_both, ahead_left_only)
-  };
+    // Forms: top only, gathered left only, winner left only
+    for (d = 0; d < DC_ONE_N; d = d + 1) begin : g_dc_one
+      wire [31:0] samples = (d == 0) ? ahead_top_near : (d == 1) ? ahead_left : rec_right;
+      wire [DC_ONE_ROWS*DC4_W-1:0] rows = {
+        ROUND2,
+        {3'b000, samples[31:24]},
+        {3'b000, samples[23:16]},
+        {3'b000, samples[15:8]},
+        {3'b000, samples[7:0]}
+      };
+      wire [DC4_W-1:0] sum;
+      wire [DC4_W-1:0] carry;
 
-  wire [DC4_W-1:0] dc_sum;
-  wire [DC4_W-1:0] dc_carry;
+      // The low bits of the rounded sum drop in the shift
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [DC4_W-1:0] total;
+      /* verilator lint_on UNUSEDSIGNAL */
 
-  tq_csa_tree #(
-      .ROWS  (DC_ROWS),
-      .WIDTH (DC4_W),
-      .LEVELS(DC_LEVELS)
-  ) u_dc_rows (
-      .rows (dc_rows),
-      .sum  (dc_sum),
-      .carry(dc_carry)
-  );
+      tq_csa_tree #(
+          .ROWS  (DC_ONE_ROWS),
+          .WIDTH (DC4_W),
+          .LEVELS(DC_ONE_LEVELS)
+      ) u_rows (
+          .rows (rows),
+          .sum  (sum),
+          .carry(carry)
+      );
 
-  // The low bits of the rounded sum drop in the shift
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [DC4_W-1:0] dc_total;
-  /* verilator lint_on UNUSEDSIGNAL */
+      tq_add_prefix #(
+          .WIDTH (DC4_W),
+          .LEVELS(DC_ADD_LEVELS)
+      ) u_total (
+          .a  (sum),
+          .b  (carry),
+          .sum(total)
+      );
 
-  tq_add_prefix #(
-      .WIDTH (DC4_W),
-      .LEVELS(DC_ADD_LEVELS)
-  ) u_dc_total (
-      .a  (dc_sum),
-      .b  (dc_carry),
-      .sum(dc_total)
-  );
+      assign dc_one[8*d+:8] = total[9:2];
+    end
+  endgenerate
+
+  // A winner on the left means the block has its left edge
+  reg [7:0] dc_next;
+
+  always @* begin
+    if (ahead_both) begin
+      dc_next = winner_left ? dc_both[8+:8] : dc_both[0+:8];
+    end else if (ahead_top_only) begin
+      dc_next = dc_one[0+:8];
+    end else if (ahead_left_only) begin
+      dc_next = winner_left ? dc_one[16+:8] : dc_one[8+:8];
+    end else begin
+      dc_next = DC_MISSING;
+    end
+  end
 
   reg [7:0] dc_value;
 
   always @(posedge clk) begin
     if (taps_load) begin
       taps_q   <= taps;
-      dc_value <= dc_total[DC4_W-1:3];
+      dc_value <= dc_next;
     end
   end
 
