@@ -344,7 +344,14 @@ module tq_nbr (
   // the write-back state does not select the address of the lookup.
   wire fetch_parity = slot_row_q[fe_slot_q][TQ_MBY_W];
   wire fetch_written = fetch_parity ? written1_q[fe_addr_q] : written0_q[fe_addr_q];
-  wire wb_written = wb_parity ? written1_q[wb_x_q] : written0_q[wb_x_q];
+
+  // The write-back read takes the flag of the stage-2 MB looked up in the cycle before, when
+  // the write-back starts from idle and wb_x_q and wb_info_q load from the stage-2 position.
+  // No slot is written in that cycle, so only a picture start of its parity can change the
+  // flag, and that clear is applied here. This keeps the 256-way lookup off wb_x_q.
+  wire s2_parity = s2_row_q[ROW_TAG_W-1];
+  wire s2_written = s2_parity ? written1_q[s2_mbx_q] : written0_q[s2_mbx_q];
+  wire s2_cleared = pic_start & (parity == s2_parity);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -475,6 +482,7 @@ module tq_nbr (
   reg [POS_TAG_W-1:0] corner_tag_q;
   reg corner_ok_q;
   reg corner_written_q;
+  reg wb_written_q;
 
   reg [LUMA_W-1:0] left_y_q;
   reg [CROW_W-1:0] left_cb_q;
@@ -525,6 +533,7 @@ module tq_nbr (
       corner_tag_q     <= {POS_TAG_W{1'b0}};
       corner_ok_q      <= 1'b0;
       corner_written_q <= 1'b0;
+      wb_written_q     <= 1'b0;
     end else begin
       s2_slot_q  <= pre_s2_slot_ws;
       mb_start_q <= cost_mb_start_next;
@@ -544,8 +553,9 @@ module tq_nbr (
         default: wb_state_q <= WB_IDLE;
       endcase
 
+      wb_written_q <= s2_written & ~s2_cleared;
       if (wb_read) begin
-        corner_written_q <= wb_written;
+        corner_written_q <= wb_written_q;
       end
 
       // Tags of the left and corner contexts, dropped when a picture of their parity starts
