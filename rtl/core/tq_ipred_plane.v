@@ -168,10 +168,12 @@ module tq_ipred_plane #(
   wire signed [TERM_W-1:0] offset_a = $signed(
       {{(TERM_W - CORNER_W - 4) {1'b0}}, corner_p4, 4'b0000}
   );
+  wire signed [TERM_W-1:0] slope_b = {{(TERM_W - SLOPE_W) {slope_b_p4[SLOPE_W-1]}}, slope_b_p4};
   wire signed [TERM_W-1:0] slope_c = {{(TERM_W - SLOPE_W) {slope_c_p4[SLOPE_W-1]}}, slope_c_p4};
 
-  // c(y-CENTER) is summed as up to two signed powers of two of c (7 = 8 - 1),
-  // so that no constant multiplier sits between slope_c_p4 and the row bases
+  // b(x-CENTER) and c(y-CENTER) are summed as up to two signed powers of two
+  // of the slope (7 = 8 - 1), so that no constant multiplier sits between the
+  // slopes and the terms
   function integer high_digit;
     input integer magnitude;
     begin
@@ -215,18 +217,52 @@ module tq_ipred_plane #(
     end
   endfunction
 
+  function integer ceil_log2;
+    input integer value;
+    begin
+      ceil_log2 = 0;
+      while ((1 << ceil_log2) < value) begin
+        ceil_log2 = ceil_log2 + 1;
+      end
+    end
+  endfunction
+
+  localparam integer TERM_LEVELS = ceil_log2(TERM_W);
+
   generate
     for (k = 0; k < SIZE; k = k + 1) begin : g_term
       localparam integer OFFSET = k - CENTER;
-      localparam signed [TERM_W-1:0] DISTANCE = $signed(OFFSET[TERM_W-1:0]);
       localparam integer MAGNITUDE = (OFFSET < 0) ? -OFFSET : OFFSET;
       localparam integer HIGH = (OFFSET < 0) ? -high_digit(MAGNITUDE) : high_digit(MAGNITUDE);
       localparam integer LOW = OFFSET - HIGH;
       localparam [1:0] NEGATED = ((HIGH < 0) ? 2'd1 : 2'd0) + ((LOW < 0) ? 2'd1 : 2'd0);
       localparam [TERM_W-1:0] CARRY_IN = {{(TERM_W - 2) {1'b0}}, NEGATED};
 
+      wire [TERM_W-1:0] column_sum;
+      wire [TERM_W-1:0] column_carry;
+      wire [TERM_W-1:0] column_total;
       wire [TERM_W-1:0] row_sum;
       wire [TERM_W-1:0] row_carry;
+      wire [TERM_W-1:0] row_total;
+
+      tq_csa_tree #(
+          .ROWS  (3),
+          .WIDTH (TERM_W),
+          .LEVELS(1)
+      ) u_column_terms (
+          .rows ({digit_term(slope_b, LOW), digit_term(slope_b, HIGH), CARRY_IN}),
+          .sum  (column_sum),
+          .carry(column_carry)
+      );
+
+      tq_add_prefix #(
+          .WIDTH (TERM_W),
+          .LEVELS(TERM_LEVELS)
+      ) u_column_total (
+          .a  (column_sum),
+          .b  (column_carry),
+          .sum(column_total)
+      );
 
       // The offset's low four bits are zero, so the carry-ins fit there
       tq_csa_tree #(
@@ -239,10 +275,19 @@ module tq_ipred_plane #(
           .carry(row_carry)
       );
 
+      tq_add_prefix #(
+          .WIDTH (TERM_W),
+          .LEVELS(TERM_LEVELS)
+      ) u_row_total (
+          .a  (row_sum),
+          .b  (row_carry),
+          .sum(row_total)
+      );
+
       always @(posedge clk) begin
         if (load_p5) begin
-          column_term_p5[TERM_W*k+:TERM_W] <= $unsigned(slope_b_p4 * DISTANCE);
-          row_base_p5[TERM_W*k+:TERM_W]    <= row_sum + row_carry;
+          column_term_p5[TERM_W*k+:TERM_W] <= column_total;
+          row_base_p5[TERM_W*k+:TERM_W]    <= row_total;
         end
       end
     end
