@@ -239,17 +239,17 @@ module tq_ipred (
     end
   endfunction
 
-  // Four consecutive terms starting at column or row 4 x index
-  function [4*TERM_W-1:0] pick_terms;
+  // Four consecutive terms starting at column or row 4 x index, by a one-hot
+  // index
+  function [4*TERM_W-1:0] pick_hot;
     input [LUMA_SIZE*TERM_W-1:0] terms;
-    input [1:0] index;
+    input [3:0] hot;
+    integer group;
     begin
-      case (index)
-        2'd0: pick_terms = terms[0*4*TERM_W+:4*TERM_W];
-        2'd1: pick_terms = terms[1*4*TERM_W+:4*TERM_W];
-        2'd2: pick_terms = terms[2*4*TERM_W+:4*TERM_W];
-        default: pick_terms = terms[3*4*TERM_W+:4*TERM_W];
-      endcase
+      pick_hot = {4 * TERM_W{1'b0}};
+      for (group = 0; group < 4; group = group + 1) begin
+        pick_hot = pick_hot | (terms[group*4*TERM_W+:4*TERM_W] & {4 * TERM_W{hot[group]}});
+      end
     end
   endfunction
 
@@ -287,13 +287,33 @@ module tq_ipred (
   wire [1:0] step_x = i16_after[1:0];
   wire [1:0] step_y = i16_after[3:2];
 
+  // The plane terms are picked by one-hot copies of the count, with the row
+  // after a step kept ready, so that no increment or decode drives those
+  // wide selects
+  reg  [3:0] i16_column_hot;
+  reg  [3:0] i16_row_hot;
+  reg  [3:0] i16_row_step_hot;
+  wire [3:0] i16_column_step_hot = {i16_column_hot[2:0], i16_column_hot[3]};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      i16_raster <= 4'd0;
+      i16_raster       <= 4'd0;
+      i16_column_hot   <= 4'b0001;
+      i16_row_hot      <= 4'b0001;
+      i16_row_step_hot <= 4'b0001;
     end else if (cost_mb_start) begin
-      i16_raster <= 4'd0;
+      i16_raster       <= 4'd0;
+      i16_column_hot   <= 4'b0001;
+      i16_row_hot      <= 4'b0001;
+      i16_row_step_hot <= 4'b0001;
     end else begin
       i16_raster <= i16_ahead;
+      if (i16_request) begin
+        i16_column_hot <= i16_column_step_hot;
+        i16_row_hot <= i16_row_step_hot;
+        i16_row_step_hot <= i16_column_hot[2] ?
+            {i16_row_step_hot[2:0], i16_row_step_hot[3]} : i16_row_step_hot;
+      end
     end
   end
 
@@ -302,13 +322,18 @@ module tq_ipred (
   reg [4*TERM_W-1:0] luma_column_q;
   reg [4*TERM_W-1:0] luma_row_q;
 
+  wire [4*TERM_W-1:0] column_stay = pick_hot(column_y, i16_column_hot);
+  wire [4*TERM_W-1:0] column_step = pick_hot(column_y, i16_column_step_hot);
+  wire [4*TERM_W-1:0] row_stay = pick_hot(row_y, i16_row_hot);
+  wire [4*TERM_W-1:0] row_step = pick_hot(row_y, i16_row_step_hot);
+
   // Both candidates are selected by the count alone, and the request picks
   // one of them last, to keep its fan-out off the selects
   always @(posedge clk) begin
     luma_top_q <= i16_request ? nbr_top_y[{step_x, 5'd0}+:32] : nbr_top_y[{stay_x, 5'd0}+:32];
     luma_left_q <= i16_request ? nbr_left_y[{step_y, 5'd0}+:32] : nbr_left_y[{stay_y, 5'd0}+:32];
-    luma_column_q <= i16_request ? pick_terms(column_y, step_x) : pick_terms(column_y, stay_x);
-    luma_row_q <= i16_request ? pick_terms(row_y, step_y) : pick_terms(row_y, stay_y);
+    luma_column_q <= i16_request ? column_step : column_stay;
+    luma_row_q <= i16_request ? row_step : row_stay;
   end
 
   wire [ 4*TERM_W-1:0] luma_column = terms_direct ? column_y[0+:4*TERM_W] : luma_column_q;
