@@ -150,6 +150,8 @@ module tq_pre (
   reg [TQ_TAG_W-1:0] mb_tag_q;
   reg [TQ_MBX_W-1:0] mb_x_q;
   reg [TQ_MBY_W-1:0] mb_y_q;
+  reg [TQ_WIDTH_MB_W-1:0] mb_next_x_q;
+  reg [TQ_WIDTH_MB_W-1:0] mb_next_y_q;
   reg mb_slice_q;
   reg mb_ptype_q;
 
@@ -327,6 +329,8 @@ module tq_pre (
       mb_tag_q      <= 4'd0;
       mb_x_q        <= 8'd0;
       mb_y_q        <= 8'd0;
+      mb_next_x_q   <= 9'd1;
+      mb_next_y_q   <= 9'd1;
       mb_slice_q    <= 1'b0;
       mb_ptype_q    <= 1'b0;
       s1_start_q    <= 1'b0;
@@ -355,6 +359,8 @@ module tq_pre (
             mb_tag_q      <= desc_tag;
             mb_x_q        <= desc_mbx;
             mb_y_q        <= desc_mby;
+            mb_next_x_q   <= {1'b0, desc_mbx} + 9'd1;
+            mb_next_y_q   <= {1'b0, desc_mby} + 9'd1;
             mb_slice_q    <= pre_desc_slice;
           end
         end
@@ -505,9 +511,10 @@ module tq_pre (
   // ---------------------------------------------------------------------------
   // Aborted pictures, current picture and internal abort requests
   // ---------------------------------------------------------------------------
-  wire [TQ_WIDTH_MB_W-1:0] resp_next_x = {1'b0, mb_x_q} + 9'd1;
-  wire resp_row_end = (resp_next_x == regs_rsp_width);
-  wire resp_last = resp_row_end & ({1'b0, mb_y_q} + 9'd1 == {1'b0, regs_rsp_height});
+  // The position after the MB is counted when the descriptor is taken, to keep the increments
+  // off the response compare
+  wire resp_row_end = (mb_next_x_q == regs_rsp_width);
+  wire resp_last = resp_row_end & (mb_next_y_q == {1'b0, regs_rsp_height});
   wire       cur_resp = resp_take & mb_in_order_q & (mb_stream_q == cur_stream_q) &
       (mb_tag_q == cur_tag_q);
   wire       cur_abort = regs_abort_valid & (regs_abort_stream == cur_stream_q) &
@@ -557,8 +564,8 @@ module tq_pre (
         if (mb_x_q == 8'd0 && mb_y_q == 8'd0) begin
           cur_checked_q <= ~regs_rsp_drop;
         end
-        cur_next_x_q <= resp_row_end ? 8'd0 : resp_next_x[TQ_MBX_W-1:0];
-        cur_next_y_q <= resp_row_end ? mb_y_q + 8'd1 : mb_y_q;
+        cur_next_x_q <= resp_row_end ? 8'd0 : mb_next_x_q[TQ_MBX_W-1:0];
+        cur_next_y_q <= resp_row_end ? mb_next_y_q[TQ_MBY_W-1:0] : mb_y_q;
         cur_done_q   <= resp_last;
       end
 
