@@ -130,11 +130,18 @@ module tq_ipred (
   // that first ready cycle, always block 0, reads them from their own flops
   reg  terms_direct;
 
+  // The chroma copy also drops on an MB start in the load cycle, after which
+  // no request can come before the next setup. That difference keeps synthesis
+  // from joining the two flops, and halves the fan-out of each.
+  reg  chroma_direct;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      terms_direct <= 1'b0;
+      terms_direct  <= 1'b0;
+      chroma_direct <= 1'b0;
     end else begin
-      terms_direct <= load_p5;
+      terms_direct  <= load_p5;
+      chroma_direct <= load_p5 & ~cost_mb_start;
     end
   end
 
@@ -480,8 +487,8 @@ module tq_ipred (
         inter_ipc_valid ? chroma_step : chroma_stay;
   end
 
-  wire [ 4*TERM_W-1:0] chroma_column = terms_direct ? column_cb[0+:4*TERM_W] : chroma_column_q;
-  wire [ 4*TERM_W-1:0] chroma_row = terms_direct ? row_cb[0+:4*TERM_W] : chroma_row_q;
+  wire [ 4*TERM_W-1:0] chroma_column = chroma_direct ? column_cb[0+:4*TERM_W] : chroma_column_q;
+  wire [ 4*TERM_W-1:0] chroma_row = chroma_direct ? row_cb[0+:4*TERM_W] : chroma_row_q;
 
   wire [16*TERM_W-1:0] chroma_plane;
 
