@@ -430,6 +430,8 @@ requests of a mode name its 16 blocks in raster order, and a chroma job
 requests blocks 0 to 7 in order. tq_ipred counts both itself and selects
 the samples and plane terms of the next block a cycle ahead, so
 ``cost_ipl_blk`` and ``inter_ipc_blk`` are only checked against those counts.
+A commit always names the open I4 block, so ``cost_ip_commit_blk`` is also
+only checked.
 
 4.3 TQR loop
 ------------
