@@ -159,6 +159,18 @@ module tq_ipred_plane #(
     end
   end
 
+  // The lower half of the rows reads its own copy of c to halve the fan-out.
+  // The copy skips a load that meets a new load_p1, which restarts the setup
+  // before any load_p5, so the rows never see the difference and synthesis
+  // keeps the two flops apart.
+  reg signed [SLOPE_W-1:0] slope_c_lower_p4;
+
+  always @(posedge clk) begin
+    if (load_p4 & ~load_p1) begin
+      slope_c_lower_p4 <= $signed(scaled_v[ROUND_SH+:SLOPE_W]);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Stage 5: column terms b(x-CENTER) and row bases a+16+c(y-CENTER)
   // ---------------------------------------------------------------------------
@@ -170,6 +182,9 @@ module tq_ipred_plane #(
   );
   wire signed [TERM_W-1:0] slope_b = {{(TERM_W - SLOPE_W) {slope_b_p4[SLOPE_W-1]}}, slope_b_p4};
   wire signed [TERM_W-1:0] slope_c = {{(TERM_W - SLOPE_W) {slope_c_p4[SLOPE_W-1]}}, slope_c_p4};
+  wire signed [TERM_W-1:0] slope_c_lower = {
+    {(TERM_W - SLOPE_W) {slope_c_lower_p4[SLOPE_W-1]}}, slope_c_lower_p4
+  };
 
   // b(x-CENTER) and c(y-CENTER) are summed as up to two signed powers of two
   // of the slope (7 = 8 - 1), so that no constant multiplier sits between the
@@ -241,6 +256,7 @@ module tq_ipred_plane #(
       wire [TERM_W-1:0] column_sum;
       wire [TERM_W-1:0] column_carry;
       wire [TERM_W-1:0] column_total;
+      wire [TERM_W-1:0] row_slope = (k >= HALF) ? slope_c_lower : slope_c;
       wire [TERM_W-1:0] row_sum;
       wire [TERM_W-1:0] row_carry;
       wire [TERM_W-1:0] row_total;
@@ -270,7 +286,7 @@ module tq_ipred_plane #(
           .WIDTH (TERM_W),
           .LEVELS(1)
       ) u_row_terms (
-          .rows ({digit_term(slope_c, LOW), digit_term(slope_c, HIGH), offset_a | CARRY_IN}),
+          .rows ({digit_term(row_slope, LOW), digit_term(row_slope, HIGH), offset_a | CARRY_IN}),
           .sum  (row_sum),
           .carry(row_carry)
       );
