@@ -107,7 +107,13 @@ module tq_ipred_i4 (
   // as the following block, one ahead of the open block, to keep the
   // increment off the gather selects.
   reg [3:0] following_blk;
+  wire [3:0] after_following = following_blk + 4'd1;
   reg [1:0] start_delay;
+
+  // One-hot column and row of the following block drive the wide gather
+  // selects, so that no decode of the count sits in front of them
+  reg [3:0] column_hot;
+  reg [3:0] row_hot;
   wire first_load = start_delay[1];
 
   // The winner just committed is the left neighbor of an odd block, and the
@@ -120,19 +126,25 @@ module tq_ipred_i4 (
     if (!rst_n) begin
       start_delay     <= 2'b00;
       following_blk   <= 4'd0;
+      column_hot      <= 4'b0001;
+      row_hot         <= 4'b0001;
       open_hot        <= 16'h8000;
       winner_left     <= 1'b0;
       winner_topright <= 1'b0;
     end else if (mb_start) begin
       start_delay     <= 2'b01;
       following_blk   <= 4'd0;
+      column_hot      <= 4'b0001;
+      row_hot         <= 4'b0001;
       open_hot        <= 16'h8000;
       winner_left     <= 1'b0;
       winner_topright <= 1'b0;
     end else begin
       start_delay <= {start_delay[0], 1'b0};
       if (first_load | commit) begin
-        following_blk   <= following_blk + 4'd1;
+        following_blk   <= after_following;
+        column_hot      <= 4'b0001 << {after_following[2], after_following[0]};
+        row_hot         <= 4'b0001 << {after_following[3], after_following[1]};
         open_hot        <= {open_hot[14:0], open_hot[15]};
         winner_left     <= ~following_blk[0];
         winner_topright <= (following_blk[1:0] == 2'b01);
@@ -153,21 +165,17 @@ module tq_ipred_i4 (
   reg  [127:0] left_line;
 
   always @* begin
-    case (block_y)
-      2'd0: above_line = {topright_y, top_y, topleft_y};
-      2'd1: above_line = {32'd0, bottom_row[0*ROW_W+:ROW_W], left_y[8*3+:8]};
-      2'd2: above_line = {32'd0, bottom_row[1*ROW_W+:ROW_W], left_y[8*7+:8]};
-      default: above_line = {32'd0, bottom_row[2*ROW_W+:ROW_W], left_y[8*11+:8]};
-    endcase
+    above_line = ({168{row_hot[0]}} & {topright_y, top_y, topleft_y}) |
+        ({168{row_hot[1]}} & {32'd0, bottom_row[0*ROW_W+:ROW_W], left_y[8*3+:8]}) |
+        ({168{row_hot[2]}} & {32'd0, bottom_row[1*ROW_W+:ROW_W], left_y[8*7+:8]}) |
+        ({168{row_hot[3]}} & {32'd0, bottom_row[2*ROW_W+:ROW_W], left_y[8*11+:8]});
   end
 
   always @* begin
-    case (block_x)
-      2'd0: left_line = left_y;
-      2'd1: left_line = right_column[0*ROW_W+:ROW_W];
-      2'd2: left_line = right_column[1*ROW_W+:ROW_W];
-      default: left_line = right_column[2*ROW_W+:ROW_W];
-    endcase
+    left_line = ({128{column_hot[0]}} & left_y) |
+        ({128{column_hot[1]}} & right_column[0*ROW_W+:ROW_W]) |
+        ({128{column_hot[2]}} & right_column[1*ROW_W+:ROW_W]) |
+        ({128{column_hot[3]}} & right_column[2*ROW_W+:ROW_W]);
   end
 
   // Top-right samples by luma4x4BlkIdx: from MB B, from MB C, from an
@@ -183,8 +191,14 @@ module tq_ipred_i4 (
     endcase
   end
 
-  wire [71:0] above_window = above_line[{1'b0, block_x, 5'd0}+:72];
-  wire [31:0] left_window = left_line[{block_y, 5'd0}+:32];
+  wire [71:0] above_window = ({72{column_hot[0]}} & above_line[0+:72]) |
+      ({72{column_hot[1]}} & above_line[32+:72]) |
+      ({72{column_hot[2]}} & above_line[64+:72]) |
+      ({72{column_hot[3]}} & above_line[96+:72]);
+  wire [31:0] left_window = ({32{row_hot[0]}} & left_line[0+:32]) |
+      ({32{row_hot[1]}} & left_line[32+:32]) |
+      ({32{row_hot[2]}} & left_line[64+:32]) |
+      ({32{row_hot[3]}} & left_line[96+:32]);
 
   // Weights of the DC sum: a sample counts once with both edges, twice with one.
   // They are kept as one flag per weight, so that no decode drives the sum.
