@@ -95,7 +95,8 @@ pre_s1_start           pre   1     pulse: a resolved MB starts filling a
                                    slot
 pre_s1_slot            pre   1     slot being filled
 pre_s1_qid             pre   2     descriptor-queue entry
-pre_s1_mbx, pre_s1_mby pre   8, 8  position
+pre_s1_mbx, pre_s1_mby pre   8, 8  position, held from the cycle before
+                                   ``pre_s1_start``
 pre_s1_slice           pre   1     slice start (1 at (0,0))
 pre_s1_width           pre   9     picture width in MBs
 pre_s1_height          pre   8     picture height in MBs
@@ -311,7 +312,9 @@ the next ``cost_mb_start``. Arrays of 4x4 blocks are in raster order. Every
 output is a flop. tq_nbr loads it in the cycle before ``cost_mb_start``, on
 ``cost_mb_start_next`` and from the slot that ``pre_s2_slot_ws`` names, with
 the values that its stores and the left and corner registers take at that
-edge, so the context shows in the cycle of ``cost_mb_start`` as before.
+edge, so the context shows in the cycle of ``cost_mb_start`` as before. Stage 2
+starts only a filled slot, so no ``pre_s1_start`` for that slot falls in the
+same cycle, and the slot's position and fetch flags are read as they stand.
 
 Table 6. Stage-2 context.
 
@@ -388,7 +391,8 @@ candidates. The MB decision waits for both.
 -------------
 
 Table 8 lists the predictor ports. The prediction appears one cycle after
-the request. Modes whose samples are unavailable produce a don't-care block
+the request, and ``ipred_l_pred`` counts only in a cycle with
+``ipred_l_valid``. Modes whose samples are unavailable produce a don't-care block
 and are never requested by the sequencers.
 
 Table 8. Predictor ports.
@@ -418,7 +422,17 @@ ipred_c_pred         ipred 128    one cycle later
 The luma request signals come straight from flops of tq_cost that load only
 with a request, so they hold their last request while ``cost_ipl_valid`` is
 low. A commit in cycle t is seen by a request in cycle t+1. Both sequencers
-wait for ``ipred_ready`` before their first request of an MB.
+wait for ``ipred_ready`` before their first request of an MB. Every I4
+request names the first block of the MB not yet committed, and a commit comes
+at least two cycles after ``cost_mb_start`` and after the previous commit.
+tq_ipred forms the taps of that block two cycles after the MB start or in the
+cycle of the commit before it, so an I4 request only selects by mode. The I16
+requests of a mode name its 16 blocks in raster order, and a chroma job
+requests blocks 0 to 7 in order. tq_ipred counts both itself and selects
+the samples and plane terms of the next block a cycle ahead, so
+``cost_ipl_blk`` and ``inter_ipc_blk`` are only checked against those counts.
+A commit always names the open I4 block, so ``cost_ip_commit_blk`` is also
+only checked.
 
 4.3 TQR loop
 ------------

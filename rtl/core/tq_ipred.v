@@ -43,6 +43,7 @@ module tq_ipred (
   // Widths
   // ---------------------------------------------------------------------------
   localparam integer TERM_W = 17;
+  localparam integer TERM_LEVELS = 5;
   localparam integer SETUP_N = 5;
   localparam integer LUMA_SIZE = 16;
   localparam integer CHROMA_SIZE = 8;
@@ -72,19 +73,27 @@ module tq_ipred (
   input wire cost_ipl_valid;
   input wire cost_ipl_i16;
   input wire [TQ_I4MODE_W-1:0] cost_ipl_mode;
+  // The blocks arrive in a fixed order, which the predictor counts itself, so
+  // the block indices here and of the commits are read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [3:0] cost_ipl_blk;
+  /* verilator lint_on UNUSEDSIGNAL */
   output reg ipred_l_valid;
   output reg [TQ_BLK_W-1:0] ipred_l_pred;
 
   // committed I4 blocks
   input wire cost_ip_commit;
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [3:0] cost_ip_commit_blk;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [TQ_BLK_W-1:0] cost_ip_commit_rec;
 
   // chroma requests
   input wire inter_ipc_valid;
   input wire [1:0] inter_ipc_mode;
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [2:0] inter_ipc_blk;
+  /* verilator lint_on UNUSEDSIGNAL */
   output reg ipred_c_valid;
   output reg [TQ_BLK_W-1:0] ipred_c_pred;
 
@@ -111,17 +120,34 @@ module tq_ipred (
     end
   end
 
-  wire                          load_p1 = cost_mb_start;
-  wire                          load_p2 = setup_valid[0];
-  wire                          load_p3 = setup_valid[1];
-  wire                          load_p4 = setup_valid[2];
-  wire                          load_p5 = setup_valid[3];
+  wire load_p1 = cost_mb_start;
+  wire load_p2 = setup_valid[0];
+  wire load_p3 = setup_valid[1];
+  wire load_p4 = setup_valid[2];
+  wire load_p5 = setup_valid[3];
+
+  // The plane terms load in the cycle before ipred_ready rises, so a request in
+  // that first ready cycle, always block 0, reads them from their own flops
+  reg  terms_direct;
+
+  // The chroma copy also drops on an MB start in the load cycle, after which
+  // no request can come before the next setup. That difference keeps synthesis
+  // from joining the two flops, and halves the fan-out of each.
+  reg  chroma_direct;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      terms_direct  <= 1'b0;
+      chroma_direct <= 1'b0;
+    end else begin
+      terms_direct  <= load_p5;
+      chroma_direct <= load_p5 & ~cost_mb_start;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // DC values and plane terms
   // ---------------------------------------------------------------------------
-  wire [                  39:0] top_sum_y;
-  wire [                  39:0] left_sum_y;
   wire [                   7:0] dc_y;
   wire [                  63:0] dc_c;
   wire [  LUMA_SIZE*TERM_W-1:0] column_y;
@@ -132,21 +158,19 @@ module tq_ipred (
   wire [CHROMA_SIZE*TERM_W-1:0] row_cr;
 
   tq_ipred_dc u_dc (
-      .clk       (clk),
-      .load_p1   (load_p1),
-      .load_p2   (load_p2),
-      .load_p3   (load_p3),
-      .avail     (nbr_avail),
-      .top_y     (nbr_top_y),
-      .left_y    (nbr_left_y),
-      .top_cb    (nbr_top_cb),
-      .top_cr    (nbr_top_cr),
-      .left_cb   (nbr_left_cb),
-      .left_cr   (nbr_left_cr),
-      .top_sum_y (top_sum_y),
-      .left_sum_y(left_sum_y),
-      .dc_y      (dc_y),
-      .dc_c      (dc_c)
+      .clk    (clk),
+      .load_p1(load_p1),
+      .load_p2(load_p2),
+      .load_p3(load_p3),
+      .avail  (nbr_avail),
+      .top_y  (nbr_top_y),
+      .left_y (nbr_left_y),
+      .top_cb (nbr_top_cb),
+      .top_cr (nbr_top_cr),
+      .left_cb(nbr_left_cb),
+      .left_cr(nbr_left_cr),
+      .dc_y   (dc_y),
+      .dc_c   (dc_c)
   );
 
   tq_ipred_plane #(
@@ -206,33 +230,33 @@ module tq_ipred (
   // ---------------------------------------------------------------------------
   // Plane sample: (row base + column term) >> 5, clipped to 0..255
   // ---------------------------------------------------------------------------
-  function [7:0] plane_pixel;
-    input [TERM_W-1:0] row_base;
-    input [TERM_W-1:0] column_term;
-    reg [TERM_W-1:0] total;
+  function [7:0] plane_clip;
+    // The low bits of the sum drop in the shift
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [TERM_W-1:0] total;
+    /* verilator lint_on UNUSEDSIGNAL */
     begin
-      total = row_base + column_term;
       if (total[TERM_W-1]) begin
-        plane_pixel = 8'd0;
+        plane_clip = 8'd0;
       end else if (|total[TERM_W-2:13]) begin
-        plane_pixel = 8'd255;
+        plane_clip = 8'd255;
       end else begin
-        plane_pixel = total[12:5];
+        plane_clip = total[12:5];
       end
     end
   endfunction
 
-  // Four consecutive terms starting at column or row 4 x index
-  function [4*TERM_W-1:0] pick_terms;
+  // Four consecutive terms starting at column or row 4 x index, by a one-hot
+  // index
+  function [4*TERM_W-1:0] pick_hot;
     input [LUMA_SIZE*TERM_W-1:0] terms;
-    input [1:0] index;
+    input [3:0] hot;
+    integer group;
     begin
-      case (index)
-        2'd0: pick_terms = terms[0*4*TERM_W+:4*TERM_W];
-        2'd1: pick_terms = terms[1*4*TERM_W+:4*TERM_W];
-        2'd2: pick_terms = terms[2*4*TERM_W+:4*TERM_W];
-        default: pick_terms = terms[3*4*TERM_W+:4*TERM_W];
-      endcase
+      pick_hot = {4 * TERM_W{1'b0}};
+      for (group = 0; group < 4; group = group + 1) begin
+        pick_hot = pick_hot | (terms[group*4*TERM_W+:4*TERM_W] & {4 * TERM_W{hot[group]}});
+      end
     end
   endfunction
 
@@ -243,30 +267,103 @@ module tq_ipred (
 
   tq_ipred_i4 u_i4 (
       .clk       (clk),
+      .rst_n     (rst_n),
+      .mb_start  (cost_mb_start),
       .commit    (cost_ip_commit),
-      .commit_blk(cost_ip_commit_blk),
       .commit_rec(cost_ip_commit_rec),
       .avail     (nbr_avail),
       .top_y     (nbr_top_y),
       .topright_y(nbr_topright_y),
       .topleft_y (nbr_topleft_y),
       .left_y    (nbr_left_y),
-      .top_sum_y (top_sum_y),
-      .left_sum_y(left_sum_y),
       .mode      (cost_ipl_mode),
-      .blk       (cost_ipl_blk),
       .pred      (i4_pred)
   );
 
   // ---------------------------------------------------------------------------
   // Luma 16x16, one 4x4 block of it
   // ---------------------------------------------------------------------------
-  wire    [         1:0] luma_x = {cost_ipl_blk[2], cost_ipl_blk[0]};
-  wire    [         1:0] luma_y = {cost_ipl_blk[3], cost_ipl_blk[1]};
-  wire    [        31:0] luma_top = nbr_top_y[{luma_x, 5'd0}+:32];
-  wire    [        31:0] luma_left = nbr_left_y[{luma_y, 5'd0}+:32];
-  wire    [4*TERM_W-1:0] luma_column = pick_terms(column_y, luma_x);
-  wire    [4*TERM_W-1:0] luma_row = pick_terms(row_y, luma_y);
+  // The I16 requests of a mode come in raster order, 16 blocks each, so the
+  // samples and plane terms of the next block are selected a cycle ahead
+  reg  [3:0] i16_raster;
+  wire       i16_request = cost_ipl_valid & cost_ipl_i16;
+  wire [3:0] i16_after = i16_raster + 4'd1;
+  wire [3:0] i16_ahead = i16_request ? i16_after : i16_raster;
+  wire [1:0] stay_x = i16_raster[1:0];
+  wire [1:0] stay_y = i16_raster[3:2];
+  wire [1:0] step_x = i16_after[1:0];
+  wire [1:0] step_y = i16_after[3:2];
+
+  // The plane terms are picked by one-hot copies of the count, with the row
+  // after a step kept ready, so that no increment or decode drives those
+  // wide selects
+  reg  [3:0] i16_column_hot;
+  reg  [3:0] i16_row_hot;
+  reg  [3:0] i16_row_step_hot;
+  wire [3:0] i16_column_step_hot = {i16_column_hot[2:0], i16_column_hot[3]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      i16_raster       <= 4'd0;
+      i16_column_hot   <= 4'b0001;
+      i16_row_hot      <= 4'b0001;
+      i16_row_step_hot <= 4'b0001;
+    end else if (cost_mb_start) begin
+      i16_raster       <= 4'd0;
+      i16_column_hot   <= 4'b0001;
+      i16_row_hot      <= 4'b0001;
+      i16_row_step_hot <= 4'b0001;
+    end else begin
+      i16_raster <= i16_ahead;
+      if (i16_request) begin
+        i16_column_hot <= i16_column_step_hot;
+        i16_row_hot <= i16_row_step_hot;
+        i16_row_step_hot <= i16_column_hot[2] ?
+            {i16_row_step_hot[2:0], i16_row_step_hot[3]} : i16_row_step_hot;
+      end
+    end
+  end
+
+  reg [31:0] luma_top_q;
+  reg [31:0] luma_left_q;
+  reg [4*TERM_W-1:0] luma_column_q;
+  reg [4*TERM_W-1:0] luma_row_q;
+
+  wire [4*TERM_W-1:0] column_stay = pick_hot(column_y, i16_column_hot);
+  wire [4*TERM_W-1:0] column_step = pick_hot(column_y, i16_column_step_hot);
+  wire [4*TERM_W-1:0] row_stay = pick_hot(row_y, i16_row_hot);
+  wire [4*TERM_W-1:0] row_step = pick_hot(row_y, i16_row_step_hot);
+
+  // Both candidates are selected by the count alone, and the request picks
+  // one of them last, to keep its fan-out off the selects
+  always @(posedge clk) begin
+    luma_top_q <= i16_request ? nbr_top_y[{step_x, 5'd0}+:32] : nbr_top_y[{stay_x, 5'd0}+:32];
+    luma_left_q <= i16_request ? nbr_left_y[{step_y, 5'd0}+:32] : nbr_left_y[{stay_y, 5'd0}+:32];
+    luma_column_q <= i16_request ? column_step : column_stay;
+    luma_row_q <= i16_request ? row_step : row_stay;
+  end
+
+  wire [ 4*TERM_W-1:0] luma_column = terms_direct ? column_y[0+:4*TERM_W] : luma_column_q;
+  wire [ 4*TERM_W-1:0] luma_row = terms_direct ? row_y[0+:4*TERM_W] : luma_row_q;
+
+  wire [16*TERM_W-1:0] luma_plane;
+
+  genvar px;
+  genvar py;
+  generate
+    for (py = 0; py < 4; py = py + 1) begin : g_luma_plane_row
+      for (px = 0; px < 4; px = px + 1) begin : g_luma_plane_col
+        tq_add_prefix #(
+            .WIDTH (TERM_W),
+            .LEVELS(TERM_LEVELS)
+        ) u_sum (
+            .a  (luma_row[TERM_W*py+:TERM_W]),
+            .b  (luma_column[TERM_W*px+:TERM_W]),
+            .sum(luma_plane[TERM_W*(4*py+px)+:TERM_W])
+        );
+      end
+    end
+  endgenerate
 
   reg     [TQ_BLK_W-1:0] i16_pred;
 
@@ -276,13 +373,11 @@ module tq_ipred (
     for (j = 0; j < 4; j = j + 1) begin
       for (i = 0; i < 4; i = i + 1) begin
         case (cost_ipl_mode[1:0])
-          TQ_I16_V: i16_pred[8*(4*j+i)+:8] = luma_top[8*i+:8];
-          TQ_I16_H: i16_pred[8*(4*j+i)+:8] = luma_left[8*j+:8];
+          TQ_I16_V:  i16_pred[8*(4*j+i)+:8] = luma_top_q[8*i+:8];
+          TQ_I16_H:  i16_pred[8*(4*j+i)+:8] = luma_left_q[8*j+:8];
           TQ_I16_DC: i16_pred[8*(4*j+i)+:8] = dc_y;
           // plane
-          default:
-          i16_pred[8*(4*j+i)+:8] =
-              plane_pixel(luma_row[TERM_W*j+:TERM_W], luma_column[TERM_W*i+:TERM_W]);
+          default:   i16_pred[8*(4*j+i)+:8] = plane_clip(luma_plane[TERM_W*(4*j+i)+:TERM_W]);
         endcase
       end
     end
@@ -299,29 +394,118 @@ module tq_ipred (
     end
   end
 
+  // The block loads in every cycle and counts only with ipred_l_valid. A load
+  // enable would put the fan-out of the request flop in front of all 128 bits.
   always @(posedge clk) begin
-    if (cost_ipl_valid) begin
-      ipred_l_pred <= cost_ipl_i16 ? i16_pred : i4_pred;
-    end
+    ipred_l_pred <= cost_ipl_i16 ? i16_pred : i4_pred;
   end
 
   // ---------------------------------------------------------------------------
   // Chroma, one 4x4 block of Cb or Cr
   // ---------------------------------------------------------------------------
-  wire chroma_cr = inter_ipc_blk[2];
-  wire chroma_x = inter_ipc_blk[0];
-  wire chroma_y = inter_ipc_blk[1];
-  wire [63:0] chroma_top_line = chroma_cr ? nbr_top_cr : nbr_top_cb;
-  wire [63:0] chroma_left_line = chroma_cr ? nbr_left_cr : nbr_left_cb;
-  wire [8*TERM_W-1:0] chroma_column_line = chroma_cr ? column_cr : column_cb;
-  wire [8*TERM_W-1:0] chroma_row_line = chroma_cr ? row_cr : row_cb;
-  wire [31:0] chroma_top = chroma_top_line[{chroma_x, 5'd0}+:32];
-  wire [31:0] chroma_left = chroma_left_line[{chroma_y, 5'd0}+:32];
-  wire [4*TERM_W-1:0] chroma_column = chroma_x ? chroma_column_line[4*TERM_W+:4*TERM_W] :
-                                                 chroma_column_line[0+:4*TERM_W];
-  wire [4*TERM_W-1:0] chroma_row = chroma_y ? chroma_row_line[4*TERM_W+:4*TERM_W] :
-                                              chroma_row_line[0+:4*TERM_W];
-  wire [7:0] chroma_dc = dc_c[{inter_ipc_blk, 3'd0}+:8];
+  // A chroma job requests blocks 0 to 7 in order, so the next block is
+  // selected a cycle ahead, as for I16
+  reg  [2:0] chroma_blk;
+  wire [2:0] chroma_after = chroma_blk + 3'd1;
+  wire [2:0] chroma_ahead = inter_ipc_valid ? chroma_after : chroma_blk;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chroma_blk <= 3'd0;
+    end else if (cost_mb_start) begin
+      chroma_blk <= 3'd0;
+    end else begin
+      chroma_blk <= chroma_ahead;
+    end
+  end
+
+  // Samples, plane terms and DC of one chroma block
+  function [2*32+2*4*TERM_W+8-1:0] chroma_terms;
+    input [2:0] blk;
+    input [63:0] top_cb;
+    input [63:0] top_cr;
+    input [63:0] left_cb;
+    input [63:0] left_cr;
+    input [8*TERM_W-1:0] terms_column_cb;
+    input [8*TERM_W-1:0] terms_column_cr;
+    input [8*TERM_W-1:0] terms_row_cb;
+    input [8*TERM_W-1:0] terms_row_cr;
+    input [63:0] dc;
+    reg [63:0] top_line;
+    reg [63:0] left_line;
+    reg [8*TERM_W-1:0] column_line;
+    reg [8*TERM_W-1:0] row_line;
+    begin
+      top_line = blk[2] ? top_cr : top_cb;
+      left_line = blk[2] ? left_cr : left_cb;
+      column_line = blk[2] ? terms_column_cr : terms_column_cb;
+      row_line = blk[2] ? terms_row_cr : terms_row_cb;
+      chroma_terms = {
+        top_line[{blk[0], 5'd0}+:32],
+        left_line[{blk[1], 5'd0}+:32],
+        column_line[{blk[0], 2'd0}*TERM_W+:4*TERM_W],
+        row_line[{blk[1], 2'd0}*TERM_W+:4*TERM_W],
+        dc[{blk, 3'd0}+:8]
+      };
+    end
+  endfunction
+
+  wire [2*32+2*4*TERM_W+8-1:0] chroma_stay = chroma_terms(
+      chroma_blk,
+      nbr_top_cb,
+      nbr_top_cr,
+      nbr_left_cb,
+      nbr_left_cr,
+      column_cb,
+      column_cr,
+      row_cb,
+      row_cr,
+      dc_c
+  );
+  wire [2*32+2*4*TERM_W+8-1:0] chroma_step = chroma_terms(
+      chroma_after,
+      nbr_top_cb,
+      nbr_top_cr,
+      nbr_left_cb,
+      nbr_left_cr,
+      column_cb,
+      column_cr,
+      row_cb,
+      row_cr,
+      dc_c
+  );
+
+  reg [31:0] chroma_top_q;
+  reg [31:0] chroma_left_q;
+  reg [4*TERM_W-1:0] chroma_column_q;
+  reg [4*TERM_W-1:0] chroma_row_q;
+  reg [7:0] chroma_dc_q;
+
+  // As for I16, the request picks between the two selects last
+  always @(posedge clk) begin
+    {chroma_top_q, chroma_left_q, chroma_column_q, chroma_row_q, chroma_dc_q} <=
+        inter_ipc_valid ? chroma_step : chroma_stay;
+  end
+
+  wire [ 4*TERM_W-1:0] chroma_column = chroma_direct ? column_cb[0+:4*TERM_W] : chroma_column_q;
+  wire [ 4*TERM_W-1:0] chroma_row = chroma_direct ? row_cb[0+:4*TERM_W] : chroma_row_q;
+
+  wire [16*TERM_W-1:0] chroma_plane;
+
+  generate
+    for (py = 0; py < 4; py = py + 1) begin : g_chroma_plane_row
+      for (px = 0; px < 4; px = px + 1) begin : g_chroma_plane_col
+        tq_add_prefix #(
+            .WIDTH (TERM_W),
+            .LEVELS(TERM_LEVELS)
+        ) u_sum (
+            .a  (chroma_row[TERM_W*py+:TERM_W]),
+            .b  (chroma_column[TERM_W*px+:TERM_W]),
+            .sum(chroma_plane[TERM_W*(4*py+px)+:TERM_W])
+        );
+      end
+    end
+  endgenerate
 
   reg [TQ_BLK_W-1:0] chroma_pred;
 
@@ -331,13 +515,11 @@ module tq_ipred (
     for (cy = 0; cy < 4; cy = cy + 1) begin
       for (cx = 0; cx < 4; cx = cx + 1) begin
         case (inter_ipc_mode)
-          TQ_CH_DC: chroma_pred[8*(4*cy+cx)+:8] = chroma_dc;
-          TQ_CH_H: chroma_pred[8*(4*cy+cx)+:8] = chroma_left[8*cy+:8];
-          TQ_CH_V: chroma_pred[8*(4*cy+cx)+:8] = chroma_top[8*cx+:8];
+          TQ_CH_DC: chroma_pred[8*(4*cy+cx)+:8] = chroma_dc_q;
+          TQ_CH_H: chroma_pred[8*(4*cy+cx)+:8] = chroma_left_q[8*cy+:8];
+          TQ_CH_V: chroma_pred[8*(4*cy+cx)+:8] = chroma_top_q[8*cx+:8];
           // plane
-          default:
-          chroma_pred[8*(4*cy+cx)+:8] =
-              plane_pixel(chroma_row[TERM_W*cy+:TERM_W], chroma_column[TERM_W*cx+:TERM_W]);
+          default: chroma_pred[8*(4*cy+cx)+:8] = plane_clip(chroma_plane[TERM_W*(4*cy+cx)+:TERM_W]);
         endcase
       end
     end
