@@ -64,6 +64,7 @@ module tq_cost_chk (
     input logic [  3:0] mb_mode,
     input logic         ssd_valid,
     input logic [ 15:0] ssd_tag,
+    input logic [  1:0] ssd_slot_hot,
     input logic         rate_valid,
     input logic [ 15:0] rate_tag,
     input logic [  1:0] i16_dc_done,
@@ -397,6 +398,12 @@ module tq_cost_chk (
   a_lr_before_ssd :
   assert property (@(posedge clk) disable iff (!rst_n)
       (ssd_valid && !ssd_tag[TAG_I16]) |-> lr_ready[ssd_tag[3:0]]);
+
+  // The I16 slot strobes that follow the SSD stages name the SSD's own slot
+  a_ssd_slot_hot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ssd_slot_hot == ({2{ssd_valid && ssd_tag[TAG_I16]}} & {ssd_tag[TAG_SLOT], !ssd_tag[TAG_SLOT]}))
+  else $error("SSD slot strobes %b for tag %h", $sampled(ssd_slot_hot), $sampled(ssd_tag));
 
   // A slot's DC rate is consumed before the next one lands
   a_dc_rate_free :

@@ -416,6 +416,22 @@ module tq_cost (
       .ssd_sum  (ssd_sum)
   );
 
+  // The I16 slot of an SSD is decoded as the reconstruction enters the two SSD
+  // stages and follows them, so the tag never steers the slot accumulators
+  reg  [1:0] rec_slot_hot;
+  reg  [1:0] ssd_slot_hot;
+  wire       rec_i16 = rec_valid && rec_tag[TQ_ITAG_I16];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_slot_hot <= 2'b00;
+      ssd_slot_hot <= 2'b00;
+    end else begin
+      rec_slot_hot <= {rec_i16 && rec_tag[TQ_ITAG_SLOT], rec_i16 && !rec_tag[TQ_ITAG_SLOT]};
+      ssd_slot_hot <= rec_slot_hot;
+    end
+  end
+
   // Held DC blocks
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -549,8 +565,7 @@ module tq_cost (
       .rate_tc       (rate_tc),
       .rate_rest     (rate_rest),
       .rate_bits     (rate_bits),
-      .ssd_valid     (ssd_valid),
-      .ssd_tag       (ssd_tag),
+      .ssd_slot_hot  (ssd_slot_hot),
       .ssd_sum       (ssd_sum),
       .i16_issue     (i16_issue),
       .i16_take      (i16_take),

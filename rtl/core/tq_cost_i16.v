@@ -27,8 +27,7 @@ module tq_cost_i16 (
     input  wire [   4:0] rate_tc,
     input  wire [  15:0] rate_rest,
     input  wire [  15:0] rate_bits,
-    input  wire          ssd_valid,
-    input  wire [  15:0] ssd_tag,
+    input  wire [   1:0] ssd_slot_hot,
     input  wire [  25:0] ssd_sum,
     // issue
     output wire          i16_issue,
@@ -326,9 +325,11 @@ module tq_cost_i16 (
         fin_ssd_full[pass_slot]  <= 1'b0;
         fin_ac_full[pass_slot]   <= 1'b0;
       end
-      if (ssd_valid && ssd_tag[TQ_ITAG_I16]) begin
-        fin_ssd_count[ssd_tag[TQ_ITAG_SLOT]] <= fin_ssd_count[ssd_tag[TQ_ITAG_SLOT]] + 5'd1;
-        fin_ssd_full[ssd_tag[TQ_ITAG_SLOT]]  <= (fin_ssd_count[ssd_tag[TQ_ITAG_SLOT]] == 5'd15);
+      for (b = 0; b < 2; b = b + 1) begin
+        if (ssd_slot_hot[b]) begin
+          fin_ssd_count[b] <= fin_ssd_count[b] + 5'd1;
+          fin_ssd_full[b]  <= (fin_ssd_count[b] == 5'd15);
+        end
       end
       if (ac_valid_p3) begin
         fin_ac_count[ac_slot_p3] <= fin_ac_count[ac_slot_p3] + 5'd1;
@@ -396,8 +397,8 @@ module tq_cost_i16 (
         fin_tc[fin_copy_slot][b] <= i16_tc[fin_copy_slot][b];
       end
     end
-    if (ssd_valid && ssd_tag[TQ_ITAG_I16]) begin
-      fin_ssd[ssd_tag[TQ_ITAG_SLOT]] <= fin_ssd_next[ssd_tag[TQ_ITAG_SLOT]];
+    for (b = 0; b < 2; b = b + 1) begin
+      if (ssd_slot_hot[b]) fin_ssd[b] <= fin_ssd_next[b];
     end
     if (ac_valid_p3) begin
       fin_ac_bits[ac_slot_p3] <= fin_ac_next[ac_slot_p3];
