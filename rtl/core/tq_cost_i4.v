@@ -454,8 +454,6 @@ module tq_cost_i4 (
   wire [3:0] commit_rem = (best4_mode > blk_mpm) ? best4_mode - 4'd1 : best4_mode;
 
   wire [SAT_W-1:0] sum_total;
-  wire [SAT_W-1:0] cost_total;
-  reg [SAT_W-1:0] i4_cost_sum;
 
   tq_add_prefix #(
       .WIDTH (SAT_W),
@@ -475,14 +473,47 @@ module tq_cost_i4 (
     if (best4_take) i4_sum_next <= sum_total[COST_W] ? COST_MAX : sum_total[COST_W-1:0];
   end
 
+  // Carry-select halves of LR(mb_i4) + sum of J
+  localparam integer HALF_W = COST_W / 2;
+  localparam integer HALF_LEVELS = 5;
+
+  wire [  HALF_W:0] cost_low;
+  wire [  HALF_W:0] cost_high;
+  wire [HALF_W+1:0] cost_high_inc;
+  reg  [  HALF_W:0] i4_cost_low;
+  reg  [  HALF_W:0] i4_cost_high;
+  reg  [  HALF_W:0] i4_cost_high_inc;
+
   tq_add_prefix #(
-      .WIDTH (SAT_W),
-      .LEVELS(SAT_LEVELS)
-  ) u_cost_add (
-      .a  ({1'b0, i4_sum}),
-      .b  ({1'b0, lr_mb_i4}),
-      .sum(cost_total)
+      .WIDTH (HALF_W + 1),
+      .LEVELS(HALF_LEVELS)
+  ) u_cost_low_add (
+      .a  ({1'b0, i4_sum[HALF_W-1:0]}),
+      .b  ({1'b0, lr_mb_i4[HALF_W-1:0]}),
+      .sum(cost_low)
   );
+
+  tq_add_prefix #(
+      .WIDTH (HALF_W + 1),
+      .LEVELS(HALF_LEVELS)
+  ) u_cost_high_add (
+      .a  ({1'b0, i4_sum[COST_W-1:HALF_W]}),
+      .b  ({1'b0, lr_mb_i4[COST_W-1:HALF_W]}),
+      .sum(cost_high)
+  );
+
+  // the carry-in is an extra low bit that is one in both operands
+  tq_add_prefix #(
+      .WIDTH (HALF_W + 2),
+      .LEVELS(HALF_LEVELS)
+  ) u_cost_high_inc_add (
+      .a  ({1'b0, i4_sum[COST_W-1:HALF_W], 1'b1}),
+      .b  ({1'b0, lr_mb_i4[COST_W-1:HALF_W], 1'b1}),
+      .sum(cost_high_inc)
+  );
+
+  wire [ HALF_W:0] cost_high_sel = i4_cost_low[HALF_W] ? i4_cost_high_inc : i4_cost_high;
+  wire [SAT_W-1:0] cost_total = {cost_high_sel, i4_cost_low[HALF_W-1:0]};
 
   always @(posedge clk) begin
     if (mb_setup) begin
@@ -495,10 +526,13 @@ module tq_cost_i4 (
       i4_sum                 <= i4_sum_next;
     end
     // The MB decision reads the cost two cycles or more after the chain
-    // finishes, so the sum and its saturation take a cycle each
+    // finishes, so the half sums take one cycle and the carry select with the
+    // saturation the next, to keep a 33-bit carry chain out of both
     if (i4_finished) begin
-      i4_cost_sum <= cost_total;
-      i4_cost     <= i4_cost_sum[COST_W] ? COST_MAX : i4_cost_sum[COST_W-1:0];
+      i4_cost_low      <= cost_low;
+      i4_cost_high     <= cost_high;
+      i4_cost_high_inc <= cost_high_inc[HALF_W+1:1];
+      i4_cost          <= cost_total[COST_W] ? COST_MAX : cost_total[COST_W-1:0];
     end
   end
 
@@ -565,7 +599,8 @@ module tq_cost_i4 (
   // Only the I4 mode-bit fields are used here
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = ^{
-    mb_lr_full[TQ_LR_SHIFT-1:0], commit_rem[3], sel_blk[3], ws_modebits0[31:16], early_total[0], j_total[COST_W]
+    mb_lr_full[TQ_LR_SHIFT-1:0], commit_rem[3], sel_blk[3], ws_modebits0[31:16], early_total[0], j_total[COST_W],
+    cost_high_inc[0]
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
