@@ -332,11 +332,11 @@ module tq_cost_satd (
 
   // Columns: both butterflies of a column at once, each coefficient a
   // carry-save sum of the column's four terms. A negated term is
-  // complemented and its +1 goes into a constant row.
+  // complemented, and its +1 goes into the free low bit of a carry row,
+  // which saves the level that a constant row would take.
   localparam [3:0] U_NEG_1 = 4'b1100;  // term 1 negated, by output row
   localparam [3:0] U_NEG_2 = 4'b0110;
   localparam [3:0] U_NEG_3 = 4'b1010;
-  localparam integer U_CSA_LEVELS = 3;  // 5 rows to 2
   localparam integer U_ADD_LEVELS = 4;
   localparam integer U_EXT_W = U_COL2_W - U_ROW2_W;
   genvar uc;
@@ -350,23 +350,34 @@ module tq_cost_satd (
       wire [U_COL2_W-1:0] term3 = {{U_EXT_W{u_row2_p6[12+uc][U_ROW2_W-1]}}, u_row2_p6[12+uc]};
 
       for (ur = 0; ur < 4; ur = ur + 1) begin : g_u_row
+        // at most two terms of a row are negated
         localparam [1:0] ONES = {1'b0, U_NEG_1[ur]} + {1'b0, U_NEG_2[ur]} + {1'b0, U_NEG_3[ur]};
-        wire [5*U_COL2_W-1:0] rows = {
-          {{(U_COL2_W - 2) {1'b0}}, ONES},
-          U_NEG_3[ur] ? ~term3 : term3,
-          U_NEG_2[ur] ? ~term2 : term2,
-          U_NEG_1[ur] ? ~term1 : term1,
-          term0
+        localparam [U_COL2_W-1:0] ONE_FIRST = {{(U_COL2_W - 1) {1'b0}}, ONES != 2'd0};
+        localparam [U_COL2_W-1:0] ONE_SECOND = {{(U_COL2_W - 1) {1'b0}}, ONES == 2'd2};
+        wire [3*U_COL2_W-1:0] first_rows = {
+          U_NEG_2[ur] ? ~term2 : term2, U_NEG_1[ur] ? ~term1 : term1, term0
         };
+        wire [U_COL2_W-1:0] first_sum;
+        wire [U_COL2_W-1:0] first_carry;
         wire [U_COL2_W-1:0] part_sum;
         wire [U_COL2_W-1:0] part_carry;
 
         tq_csa_tree #(
-            .ROWS  (5),
+            .ROWS  (3),
             .WIDTH (U_COL2_W),
-            .LEVELS(U_CSA_LEVELS)
-        ) u_csa (
-            .rows (rows),
+            .LEVELS(1)
+        ) u_csa_first (
+            .rows (first_rows),
+            .sum  (first_sum),
+            .carry(first_carry)
+        );
+
+        tq_csa_tree #(
+            .ROWS  (3),
+            .WIDTH (U_COL2_W),
+            .LEVELS(1)
+        ) u_csa_second (
+            .rows ({U_NEG_3[ur] ? ~term3 : term3, first_carry | ONE_FIRST, first_sum}),
             .sum  (part_sum),
             .carry(part_carry)
         );
@@ -376,7 +387,7 @@ module tq_cost_satd (
             .LEVELS(U_ADD_LEVELS)
         ) u_add (
             .a  (part_sum),
-            .b  (part_carry),
+            .b  (part_carry | ONE_SECOND),
             .sum(u_coef_sum[4*ur+uc])
         );
       end
