@@ -109,6 +109,8 @@ module tq_cost_i16 (
   reg fin_copy_slot;
   reg [1:0] fin_pending;
   reg [SSD_W-1:0] fin_ssd[0:1];
+  reg [SSD_W-1:0] fin_ssd_sum[0:1];
+  reg [SSD_W-1:0] fin_ssd_carry[0:1];
   reg [4:0] fin_ssd_count[0:1];
   reg [AC_SUM_W-1:0] fin_ac_bits[0:1];
   reg [4:0] fin_ac_count[0:1];
@@ -343,22 +345,36 @@ module tq_cost_i16 (
   end
 
   // SSD and AC bit totals, one adder per slot so that the slot bit only
-  // enables
+  // enables. The SSD total is accumulated in carry-save form and resolved
+  // into fin_ssd every cycle, which is safe because the J stage reads it no
+  // sooner than three cycles after the slot's last SSD.
   localparam integer SSD_LEVELS = 5;
   localparam integer AC_SUM_LEVELS = 5;
-  wire [SSD_W-1:0] fin_ssd_next[0:1];
+  wire [SSD_W-1:0] fin_ssd_sum_next[0:1];
+  wire [SSD_W-1:0] fin_ssd_carry_next[0:1];
+  wire [SSD_W-1:0] fin_ssd_total[0:1];
   wire [AC_SUM_W-1:0] fin_ac_next[0:1];
   genvar k;
 
   generate
     for (k = 0; k < 2; k = k + 1) begin : g_slot_add
+      tq_csa_tree #(
+          .ROWS  (3),
+          .WIDTH (SSD_W),
+          .LEVELS(1)
+      ) u_ssd_csa (
+          .rows ({ssd_sum, fin_ssd_carry[k], fin_ssd_sum[k]}),
+          .sum  (fin_ssd_sum_next[k]),
+          .carry(fin_ssd_carry_next[k])
+      );
+
       tq_add_prefix #(
           .WIDTH (SSD_W),
           .LEVELS(SSD_LEVELS)
       ) u_ssd_add (
-          .a  (fin_ssd[k]),
-          .b  (ssd_sum),
-          .sum(fin_ssd_next[k])
+          .a  (fin_ssd_sum[k]),
+          .b  (fin_ssd_carry[k]),
+          .sum(fin_ssd_total[k])
       );
 
       tq_add_prefix #(
@@ -387,7 +403,8 @@ module tq_cost_i16 (
     if (i16_p2_start) begin
       fin_buf[pass_slot]       <= i16_buf[pass_slot];
       fin_mode[2*pass_slot+:2] <= i16_mode[pass_slot];
-      fin_ssd[pass_slot]       <= {SSD_W{1'b0}};
+      fin_ssd_sum[pass_slot]   <= {SSD_W{1'b0}};
+      fin_ssd_carry[pass_slot] <= {SSD_W{1'b0}};
       fin_ac_bits[pass_slot]   <= {AC_SUM_W{1'b0}};
     end
     // The counts are copied a cycle after the pass-2 start, to keep the issue
@@ -398,7 +415,11 @@ module tq_cost_i16 (
       end
     end
     for (b = 0; b < 2; b = b + 1) begin
-      if (ssd_slot_hot[b]) fin_ssd[b] <= fin_ssd_next[b];
+      if (ssd_slot_hot[b]) begin
+        fin_ssd_sum[b]   <= fin_ssd_sum_next[b];
+        fin_ssd_carry[b] <= fin_ssd_carry_next[b];
+      end
+      fin_ssd[b] <= fin_ssd_total[b];
     end
     if (ac_valid_p3) begin
       fin_ac_bits[ac_slot_p3] <= fin_ac_next[ac_slot_p3];
