@@ -251,8 +251,9 @@ the requirements and the specification. Table 6 lists the findings. Rows 29 to
 worked row 34 from the specification text, and a reading of the slot handling
 of tq_pre and tq_cost showed that the RTL has no such race. Rows 35 to 38 were
 closed in the interface chapter by stating what the design does, without a
-change to the RTL. No test aims at the cases of rows 36 to 38 yet, which the
-README lists among its known issues.
+change to the RTL. ``port_cycles`` races an ABORT write and a stray descriptor against the close of
+row 36. No test aims at the cases of rows 37 and 38 yet, which the README lists
+among its known issues.
 
 Table 6. Review of this release's changes.
 
@@ -304,7 +305,7 @@ Table 6. Review of this release's changes.
      - A stray MB whose abort lands in the cycle its picture's last beat leaves may or may not produce a marker, because "left both outputs" is not tied to a port transfer
      - medium
      - The last MB has left one cycle after the clock edge that transfers the later of its two TLAST beats, and the picture closes then; an abort accepted in that cycle still gives a marker (interface Section 10)
-     - no directed test
+     - ``port_cycles``
    * - 37
      - A stray of another stream whose own picture is still open in stages 2 and 3 while a picture is entering: the interface does not say which picture is aborted
      - medium

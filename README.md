@@ -266,7 +266,7 @@ cabac-synth`).
 | Coder cycles after skipped MBs | In P pictures an MB with many bins that follows skipped MBs takes its bins plus 56 cycles, up to 40 cycles over the target, because the coder takes a record only after its beat 55 and the skipped MBs leave no record waiting (6 of 720 MBs in `make cabac-perf`; its cycle-target result, `cabac_perf_target`, is listed in `dv/tests/known_fail.list`). Coding an MB while its record streams in would remove it. The initialization hold and the zero-word spill buffer removed the other two causes. |
 | Coder mutants not in CI | Seven of the coder's 30 rows survive their tests: six change a reset value that is loaded before any output uses it (m48, m53, m55, m56, m59, m61) and one writes a top-row entry into its slot register a cycle later (m51). The equivalence checker compares logic between matched registers and cannot prove them, and the table's two waivers are used. Every coder unit therefore stays in `dv/mutants/waiting.tsv`, and `make mutants` in CI runs the engine's rows only. |
 | Coder proofs bounded | The unbounded proofs of the coder's slice queues, record buffer slots and arithmetic coder tokens did not close in five to eight minutes, so `make formal` runs them bounded at 40, 72 and 14 cycles, too short to reach a full queue or more than one record. |
-| Review findings without a directed test | Rows 35 to 38 of the design review's Table 6 are closed in the interface chapter, Section 10, by stating what the design does. `abort_stray_race` covers row 35. No test aims at rows 36 to 38: the closing cycle of a picture against an abort, a stray of another stream whose own picture is open while a picture is entering, and a stray of a disabled stream while a picture is entering. |
+| Review findings without a directed test | Rows 35 to 38 of the design review's Table 6 are closed in the interface chapter, Section 10, by stating what the design does. `abort_stray_race` covers row 35 and `port_cycles` row 36. No test aims at rows 37 and 38: a stray of another stream whose own picture is open while a picture is entering, and a stray of a disabled stream while a picture is entering. |
 | Sign-off runs | KLayout's DRC did not finish on any unit, because the deck's latch-up rule ran for over 80 minutes on tq_ipred. LVS cannot run for ASAP7 with the installed tools, because neither the stock flow nor the kit has an LVS deck for KLayout, Magic or Netgen. The deck cannot see inside the RAM macros or the unit pins on datatype 251, and on test shapes it missed 10 nm gaps between 18 nm wires on M1 to M3. Gate-level runs are zero-delay. The coder has not been laid out. |
 | CI time | `.ci/run` took about 50 minutes on a clean clone, on a machine loaded by layout runs, over the half hour aimed at. The engine's tests, the Verilator builds of both testbenches, the coder's proofs, the mutant runs and the Verilator run of `wide_256` for coverage take most of it. |
 | Port reference register | The port delays count from the first register that the timer lists. The units have no clock gate, so every register sits at a leaf of one balanced tree, but a register behind a gate would make every port of its unit late by the gate's delay. |
