@@ -457,6 +457,12 @@ module tq_cost_chk (
       mb_state == ST_ADD |-> $past(i4_finished, 2))
   else $error("MB costs added before the I4 cost was formed");
 
+  // tq_cost_mb registers the I16 plus chroma sum a cycle ahead of the add
+  a_i16_sum_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mb_state == ST_ADD |-> $stable(best16_cost) && $stable(inter_c_cost))
+  else $error("I16 or chroma cost moved in the cycle before the MB add");
+
   // tq_cost_prune prepares a list over three stages from a settled block
   // number, and selects the winner's terms for an odd block without looking at
   // the commit

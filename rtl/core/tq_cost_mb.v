@@ -131,10 +131,17 @@ module tq_cost_mb (
       .sum(i16_total)
   );
 
+  // The I16 sum is registered every cycle and saturated at st_add. Both of its
+  // operands hold for at least one cycle before st_add, because i16_done and
+  // inter_done rise a cycle after their last cost write, which the checker
+  // asserts. The I4 sum stays in the add cycle, since i4_cost settles later.
+  reg [SAT_W-1:0] i16_total_p1;
+
   always @(posedge clk) begin
+    i16_total_p1 <= i16_total;
     if (st_add) begin
       mb_cost_i4  <= i4_total[COST_W] ? COST_MAX : i4_total[COST_W-1:0];
-      mb_cost_i16 <= i16_total[COST_W] ? COST_MAX : i16_total[COST_W-1:0];
+      mb_cost_i16 <= i16_total_p1[COST_W] ? COST_MAX : i16_total_p1[COST_W-1:0];
     end
     // I_NxN sits below I_16x16 in the tie order. A chain cut by early
     // termination leaves I_16x16 as the intra choice.
