@@ -22,7 +22,10 @@ module tq_cost_i4_chk (
     input logic        mb_valid,
     input logic [ 3:0] mb_mode,
     input logic        j_valid,
-    input logic [ 3:0] j_mode
+    input logic [ 3:0] j_mode,
+    input logic        i4_first,
+    input logic [ 3:0] i4_blk,
+    input logic [ 3:0] list_blk
 );
 
   `include "tq_stage2.vh"
@@ -88,6 +91,14 @@ module tq_cost_i4_chk (
   assert property (@(posedge clk) disable iff (!rst_n) j_valid |-> j_mode < I4_MODES)
   else $error("I4 cost formed for mode %0d", $sampled(j_mode));
 
+  // The list block flop follows the block after the open one, or the open one
+  // before the first issue
+  a_list_blk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      list_blk == (i4_first ? i4_blk : i4_blk + 4'd1))
+  else $error("list block %0d beside open block %0d, first %b",
+              $sampled(list_blk), $sampled(i4_blk), $sampled(i4_first));
+
 endmodule
 
 bind tq_cost_i4 tq_cost_i4_chk u_tq_cost_i4_chk (
@@ -110,5 +121,8 @@ bind tq_cost_i4 tq_cost_i4_chk u_tq_cost_i4_chk (
     .mb_valid      (mb_valid),
     .mb_mode       (mb_mode),
     .j_valid       (j_valid),
-    .j_mode        (j_mode)
+    .j_mode        (j_mode),
+    .i4_first      (i4_first),
+    .i4_blk        (i4_blk),
+    .list_blk      (list_blk)
 );

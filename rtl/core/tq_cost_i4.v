@@ -166,7 +166,6 @@ module tq_cost_i4 (
   wire full_go = !mb_pruned && i4_commit_now && i4_blk != 4'd15 && !i4_stop;
   assign i4_issue = i4_run && (i4_issuing || full_go || prune_go);
   assign list_req = mb_pruned && (i4_start || i4_commit_now);
-  assign list_blk = i4_first ? i4_blk : i4_blk + 4'd1;
   reg ctx_load;
 
   always @(posedge clk or negedge rst_n) begin
@@ -229,6 +228,24 @@ module tq_cost_i4 (
       ctx_load <= 1'b0;
     end else begin
       ctx_load <= i4_issue && (mb_pruned ? list_valid : (i4_first || i4_commit_now));
+    end
+  end
+
+  // List block from its own flop, formed from the next i4_blk and i4_first, to
+  // keep the increment and select off the source-statistics read
+  reg  [3:0] list_blk_q;
+  wire [3:0] blk_next = i4_commit_now ? i4_blk + 4'd1 : i4_blk;
+  wire       first_next = i4_issue ? 1'b0 : (i4_start || i4_first);
+
+  assign list_blk = list_blk_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_blk_q <= 4'd0;
+    end else if (mb_setup) begin
+      list_blk_q <= 4'd0;
+    end else begin
+      list_blk_q <= first_next ? blk_next : blk_next + 4'd1;
     end
   end
 
