@@ -87,7 +87,6 @@ module tq_cost_i16 (
   reg [3:0] i16_p1_seen;  // by mode index
 
   // Pass order with two slots: P1 m0, P1 m1, P2 m0, P1 m2, P2 m1, ...
-  reg [2:0] pass_next;
   reg pass_is_p2;
   reg [1:0] pass_index;
   reg pass_at_last;
@@ -134,20 +133,32 @@ module tq_cost_i16 (
   // count off the issue logic. The count is set by mb_setup and the
   // sequencer starts two cycles or more later, so the decode is current
   // whenever the sequencer runs.
-  wire [2:0] next_last = {i16_count[1:0], 1'b0} - 3'd1;
-  wire next_is_p2 = (pass_next == next_last) ? 1'b1 : (pass_next == 3'd0) ? 1'b0 : !pass_next[0];
-  wire [2:0] next_p1_index = (pass_next + 3'd1) >> 1;
-  wire [      2:0] next_p2_index = (pass_next == next_last) ? (i16_count - 3'd1) :
-                                   ((pass_next >> 1) - 3'd1);
-
-  always @(*) begin
-    pass_next = i16_pass;
-    if (mb_setup) begin
-      pass_next = 3'd0;
-    end else if (!luma_go && (i16_issue ? (i16_blk == 4'd15) : i16_skip)) begin
-      pass_next = i16_pass + 3'd1;
+  function automatic [3:0] pass_decode;
+    input [2:0] pass;
+    input [2:0] count;
+    reg [2:0] last;
+    reg       is_p2;
+    // indices stay below 4
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [2:0] index;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      last  = {count[1:0], 1'b0} - 3'd1;
+      is_p2 = (pass == last) ? 1'b1 : (pass == 3'd0) ? 1'b0 : !pass[0];
+      if (!is_p2) index = (pass + 3'd1) >> 1;
+      else if (pass == last) index = count - 3'd1;
+      else index = (pass >> 1) - 3'd1;
+      pass_decode = {pass == last, is_p2, index[1:0]};
     end
-  end
+  endfunction
+
+  // Both outcomes of the pass step are decoded ahead, so the issue, which
+  // waits on the pool, only selects between them.
+  wire       pass_advance = !luma_go && (i16_issue ? (i16_blk == 4'd15) : i16_skip);
+  wire [3:0] decode_hold = pass_decode(i16_pass, i16_count);
+  wire [3:0] decode_step = pass_decode(i16_pass + 3'd1, i16_count);
+  wire [3:0] decode_reset = pass_decode(3'd0, i16_count);
+  wire [3:0] decode_next = mb_setup ? decode_reset : pass_advance ? decode_step : decode_hold;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,9 +166,9 @@ module tq_cost_i16 (
       pass_index   <= 2'd0;
       pass_at_last <= 1'b0;
     end else begin
-      pass_is_p2   <= next_is_p2;
-      pass_index   <= next_is_p2 ? next_p2_index[1:0] : next_p1_index[1:0];
-      pass_at_last <= (pass_next == next_last);
+      pass_at_last <= decode_next[3];
+      pass_is_p2   <= decode_next[2];
+      pass_index   <= decode_next[1:0];
     end
   end
 
@@ -616,9 +627,9 @@ module tq_cost_i16 (
     end
   endgenerate
 
-  // Low product bits fall to the shift, and pass indices stay below 4
+  // Low product bits fall to the shift
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = ^{j_total_p3[TQ_LR_SHIFT-1:0], next_p1_index[2], next_p2_index[2]};
+  wire unused_ok = ^{j_total_p3[TQ_LR_SHIFT-1:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
