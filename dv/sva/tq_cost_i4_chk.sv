@@ -25,6 +25,7 @@ module tq_cost_i4_chk (
     input logic [ 3:0] j_mode,
     input logic        i4_first,
     input logic [ 3:0] i4_blk,
+    input logic [15:0] i4_blk_hot,
     input logic [ 3:0] list_blk
 );
 
@@ -99,6 +100,10 @@ module tq_cost_i4_chk (
   else $error("list block %0d beside open block %0d, first %b",
               $sampled(list_blk), $sampled(i4_blk), $sampled(i4_first));
 
+  a_blk_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) i4_blk_hot == 16'd1 << i4_blk)
+  else $error("one-hot block %b beside block %0d", $sampled(i4_blk_hot), $sampled(i4_blk));
+
 endmodule
 
 bind tq_cost_i4 tq_cost_i4_chk u_tq_cost_i4_chk (
@@ -124,5 +129,6 @@ bind tq_cost_i4 tq_cost_i4_chk u_tq_cost_i4_chk (
     .j_mode        (j_mode),
     .i4_first      (i4_first),
     .i4_blk        (i4_blk),
+    .i4_blk_hot    (i4_blk_hot),
     .list_blk      (list_blk)
 );

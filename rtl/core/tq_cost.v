@@ -602,6 +602,7 @@ module tq_cost (
   wire              commit_pending;
   wire [       3:0] i4_blk;
   wire [       3:0] i4_raster;
+  wire [      15:0] i4_blk_hot;
   wire [     255:0] best4_lev;
   wire [     127:0] best4_rec;
   wire              best4_take;
@@ -674,6 +675,7 @@ module tq_cost (
       .list_mask      (list_mask),
       .commit_pending (commit_pending),
       .i4_blk         (i4_blk),
+      .i4_blk_hot     (i4_blk_hot),
       .i4_raster      (i4_raster),
       .best4_lev      (best4_lev),
       .best4_rec      (best4_rec),
@@ -725,6 +727,7 @@ module tq_cost (
       .list_req       (list_req),
       .commit         (commit_pending),
       .commit_raster  (i4_raster),
+      .commit_blk_hot (i4_blk_hot),
       .commit_mode    (best4_mode),
       .commit_rec     (best4_rec),
       .cand_valid     (rec_valid && !rec_tag[TQ_ITAG_I16]),

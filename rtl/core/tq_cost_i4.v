@@ -55,6 +55,7 @@ module tq_cost_i4 (
     // commit
     output reg          commit_pending,
     output reg  [  3:0] i4_blk,
+    output reg  [ 15:0] i4_blk_hot,
     output wire [  3:0] i4_raster,
     output reg  [255:0] best4_lev,
     output reg  [127:0] best4_rec,
@@ -246,6 +247,17 @@ module tq_cost_i4 (
       list_blk_q <= 4'd0;
     end else begin
       list_blk_q <= first_next ? blk_next : blk_next + 4'd1;
+    end
+  end
+
+  // One-hot copy of i4_blk, for the 16-entry writes at the commit
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      i4_blk_hot <= 16'd1;
+    end else if (mb_setup) begin
+      i4_blk_hot <= 16'd1;
+    end else if (i4_commit_now) begin
+      i4_blk_hot <= {i4_blk_hot[14:0], i4_blk_hot[15]};
     end
   end
 

@@ -32,6 +32,7 @@ module tq_cost_prune (
     input  wire         list_req,
     input  wire         commit,
     input  wire [  3:0] commit_raster,
+    input  wire [ 15:0] commit_blk_hot,
     input  wire [  3:0] commit_mode,
     input  wire [127:0] commit_rec,
     input  wire         cand_valid,
@@ -184,11 +185,19 @@ module tq_cost_prune (
   wire unused_ok = ^{commit_rec, cand_rec};
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Corner entries are enabled from the one-hot block flops, to keep a
+  // 16-way write decode of the block number off the commit
+  integer k;
+
   always @(posedge clk) begin
     if (commit) begin
       bottom_row[commit_raster[1:0]] <= commit_bottom;
       right_col[commit_raster[3:2]]  <= commit_right;
-      corner_px[commit_raster]       <= commit_rec[15*PIX_W+:PIX_W];
+    end
+    for (k = 0; k < 16; k = k + 1) begin
+      if (commit && commit_blk_hot[k]) begin
+        corner_px[blk_raster(k[3:0])] <= commit_rec[15*PIX_W+:PIX_W];
+      end
     end
   end
 
