@@ -221,6 +221,7 @@ module tq_cost_prune (
   reg p1_left;
   reg p1_top;
   reg p1_corner;
+  reg p1_all;
   reg p1_bypass;
   reg [ROW_W-1:0] p1_top_row;
   reg [ROW_W-1:0] p1_left_col;
@@ -240,6 +241,11 @@ module tq_cost_prune (
     p1_top <= in_top || avail_b;
     p1_corner <= (in_left && in_top) || (!in_left && in_top && avail_a) ||
         (in_left && !in_top && avail_b) || (!in_left && !in_top && avail_d);
+
+    // The three-way AND has a flop of its own, because it masks both sums of P3
+    p1_all <= (in_left || avail_a) && (in_top || avail_b) &&
+        ((in_left && in_top) || (!in_left && in_top && avail_a) ||
+         (in_left && !in_top && avail_b) || (!in_left && !in_top && avail_d));
 
     // Odd blocks take their left column from the block decided just before
     p1_bypass <= list_blk[0];
@@ -292,7 +298,7 @@ module tq_cost_prune (
   // ===========================================================================
   // Stage P3: the terms of S with and without the left column
   // ===========================================================================
-  wire have_all = p1_left && p1_top && p1_corner;
+  wire have_all = p1_all;
 
   reg [SUM_W-1:0] p3_base;
   reg [SUM_W-1:0] p3_left;
