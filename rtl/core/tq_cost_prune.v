@@ -32,6 +32,7 @@ module tq_cost_prune (
     input  wire         list_req,
     input  wire         commit,
     input  wire [  3:0] commit_raster,
+    input  wire [ 15:0] commit_blk_hot,
     input  wire [  3:0] commit_mode,
     input  wire [127:0] commit_rec,
     input  wire         cand_valid,
@@ -184,11 +185,19 @@ module tq_cost_prune (
   wire unused_ok = ^{commit_rec, cand_rec};
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Corner entries are enabled from the one-hot block flops, to keep a
+  // 16-way write decode of the block number off the commit
+  integer k;
+
   always @(posedge clk) begin
     if (commit) begin
       bottom_row[commit_raster[1:0]] <= commit_bottom;
       right_col[commit_raster[3:2]]  <= commit_right;
-      corner_px[commit_raster]       <= commit_rec[15*PIX_W+:PIX_W];
+    end
+    for (k = 0; k < 16; k = k + 1) begin
+      if (commit && commit_blk_hot[k]) begin
+        corner_px[blk_raster(k[3:0])] <= commit_rec[15*PIX_W+:PIX_W];
+      end
     end
   end
 
@@ -212,6 +221,7 @@ module tq_cost_prune (
   reg p1_left;
   reg p1_top;
   reg p1_corner;
+  reg p1_all;
   reg p1_bypass;
   reg [ROW_W-1:0] p1_top_row;
   reg [ROW_W-1:0] p1_left_col;
@@ -231,6 +241,11 @@ module tq_cost_prune (
     p1_top <= in_top || avail_b;
     p1_corner <= (in_left && in_top) || (!in_left && in_top && avail_a) ||
         (in_left && !in_top && avail_b) || (!in_left && !in_top && avail_d);
+
+    // The three-way AND has a flop of its own, because it masks both sums of P3
+    p1_all <= (in_left || avail_a) && (in_top || avail_b) &&
+        ((in_left && in_top) || (!in_left && in_top && avail_a) ||
+         (in_left && !in_top && avail_b) || (!in_left && !in_top && avail_d));
 
     // Odd blocks take their left column from the block decided just before
     p1_bypass <= list_blk[0];
@@ -283,7 +298,7 @@ module tq_cost_prune (
   // ===========================================================================
   // Stage P3: the terms of S with and without the left column
   // ===========================================================================
-  wire have_all = p1_left && p1_top && p1_corner;
+  wire have_all = p1_all;
 
   reg [SUM_W-1:0] p3_base;
   reg [SUM_W-1:0] p3_left;
