@@ -260,6 +260,19 @@ module tq_ipred (
     end
   endfunction
 
+  // Four samples starting at 4 x index, by a one-hot index
+  function [31:0] pick_line_hot;
+    input [TQ_BLK_W-1:0] line;
+    input [3:0] hot;
+    integer group;
+    begin
+      pick_line_hot = 32'd0;
+      for (group = 0; group < 4; group = group + 1) begin
+        pick_line_hot = pick_line_hot | (line[group*32+:32] & {32{hot[group]}});
+      end
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Luma 4x4
   // ---------------------------------------------------------------------------
@@ -290,9 +303,7 @@ module tq_ipred (
   wire [3:0] i16_after = i16_raster + 4'd1;
   wire [3:0] i16_ahead = i16_request ? i16_after : i16_raster;
   wire [1:0] stay_x = i16_raster[1:0];
-  wire [1:0] stay_y = i16_raster[3:2];
   wire [1:0] step_x = i16_after[1:0];
-  wire [1:0] step_y = i16_after[3:2];
 
   // The plane terms are picked by one-hot copies of the count, with the row
   // after a step kept ready, so that no increment or decode drives those
@@ -334,11 +345,17 @@ module tq_ipred (
   wire [4*TERM_W-1:0] row_stay = pick_hot(row_y, i16_row_hot);
   wire [4*TERM_W-1:0] row_step = pick_hot(row_y, i16_row_step_hot);
 
+  // The left samples follow the one-hot row flops. Selected from the count,
+  // synthesis folded the request into the row's carry and put it ahead of
+  // the 32 wide selects.
+  wire [31:0] left_stay = pick_line_hot(nbr_left_y, i16_row_hot);
+  wire [31:0] left_step = pick_line_hot(nbr_left_y, i16_row_step_hot);
+
   // Both candidates are selected by the count alone, and the request picks
   // one of them last, to keep its fan-out off the selects
   always @(posedge clk) begin
     luma_top_q <= i16_request ? nbr_top_y[{step_x, 5'd0}+:32] : nbr_top_y[{stay_x, 5'd0}+:32];
-    luma_left_q <= i16_request ? nbr_left_y[{step_y, 5'd0}+:32] : nbr_left_y[{stay_y, 5'd0}+:32];
+    luma_left_q <= i16_request ? left_step : left_stay;
     luma_column_q <= i16_request ? column_step : column_stay;
     luma_row_q <= i16_request ? row_step : row_stay;
   end
@@ -404,18 +421,22 @@ module tq_ipred (
   // Chroma, one 4x4 block of Cb or Cr
   // ---------------------------------------------------------------------------
   // A chroma job requests blocks 0 to 7 in order, so the next block is
-  // selected a cycle ahead, as for I16
-  reg  [2:0] chroma_blk;
-  wire [2:0] chroma_after = chroma_blk + 3'd1;
-  wire [2:0] chroma_ahead = inter_ipc_valid ? chroma_after : chroma_blk;
+  // selected a cycle ahead, as for I16. The next block has a count flop of
+  // its own. With both selects driven from one count, synthesis moved the
+  // request in front of them as a single select of 208 bits.
+  reg [2:0] chroma_blk;
+  reg [2:0] chroma_next;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chroma_blk <= 3'd0;
+      chroma_blk  <= 3'd0;
+      chroma_next <= 3'd1;
     end else if (cost_mb_start) begin
-      chroma_blk <= 3'd0;
-    end else begin
-      chroma_blk <= chroma_ahead;
+      chroma_blk  <= 3'd0;
+      chroma_next <= 3'd1;
+    end else if (inter_ipc_valid) begin
+      chroma_blk  <= chroma_next;
+      chroma_next <= chroma_next + 3'd1;
     end
   end
 
@@ -463,7 +484,7 @@ module tq_ipred (
       dc_c
   );
   wire [2*32+2*4*TERM_W+8-1:0] chroma_step = chroma_terms(
-      chroma_after,
+      chroma_next,
       nbr_top_cb,
       nbr_top_cr,
       nbr_left_cb,
