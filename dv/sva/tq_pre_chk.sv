@@ -380,6 +380,9 @@ module tq_pre_cand_chk (
     input logic         cand_skid_valid,
     input logic         body_pred,
     input logic [  2:0] cand_state_q,
+    input logic         cand_body_q,
+    input logic         cand_beat_nz_q,
+    input logic [  4:0] cand_beat_q,
     input logic         cand_need_q,
     input logic         resp_take,
     input logic [ 31:0] regs_last_tag,
@@ -409,6 +412,15 @@ module tq_pre_cand_chk (
       cand_head_last
   ))
   else $error("candidate head changed before it was taken");
+
+  // The write enable is formed from these copies
+  a_cand_body_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_body_q == (cand_state_q == 3'd2))
+  else $error("body flag differs from the pairing state");
+
+  a_cand_beat_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_beat_nz_q == (cand_beat_q != 5'd0))
+  else $error("beat flag differs from the beat count");
 
   a_cand_addr :
   assert property (@(posedge clk) disable iff (!rst_n) body_pred |-> cand_addr_q < 7'd96)
@@ -471,6 +483,9 @@ bind tq_pre_cand tq_pre_cand_chk u_tq_pre_cand_chk (
     .cand_skid_valid(cand_skid_valid),
     .body_pred      (body_pred),
     .cand_state_q   (cand_state_q),
+    .cand_body_q    (cand_body_q),
+    .cand_beat_nz_q (cand_beat_nz_q),
+    .cand_beat_q    (cand_beat_q),
     .cand_need_q    (cand_need_q),
     .resp_take      (resp_take),
     .regs_last_tag  (regs_last_tag),

@@ -123,6 +123,12 @@ module tq_pre_cand (
   reg  [  TQ_FLAG_W-1:0] flags_q;
   reg                    missing_q;
 
+  // Copies of (cand_state_q == CAND_BODY) and (cand_beat_q != 0). The RAM's enable and
+  // address pins need their values early, so the write enable is formed from these flops
+  // and not from the state and beat decodes.
+  reg                    cand_body_q;
+  reg                    cand_beat_nz_q;
+
   // ---------------------------------------------------------------------------
   // Candidate input register
   // ---------------------------------------------------------------------------
@@ -212,7 +218,7 @@ module tq_pre_cand (
   // but nothing of it is stored.
   wire body_take = (cand_state_q == CAND_BODY) & cand_head_valid;
   wire body_store = body_take & mb_ptype;
-  wire body_pred = body_store & (cand_beat_q != 5'd0);
+  wire body_pred = cand_body_q & cand_head_valid & mb_ptype & cand_beat_nz_q;
   wire body_end = (cand_idx_q == cand_count_q[1:0] - 2'd1) & (cand_beat_q == LAST_PRED);
   wire body_early = body_take & cand_head_last & ~body_end;
   wire body_unclosed = body_take & ~cand_head_last & body_end;
@@ -249,6 +255,8 @@ module tq_pre_cand (
       flags_q <= {TQ_FLAG_W{1'b0}};
       missing_q <= 1'b0;
       cand_need_q <= 1'b0;
+      cand_body_q <= 1'b0;
+      cand_beat_nz_q <= 1'b0;
     end else begin
       if (resp_take & (cand_state_q != CAND_IDLE)) begin
         cand_need_q <= 1'b1;
@@ -281,11 +289,13 @@ module tq_pre_cand (
             cand_state_q <= cand_head_last ? CAND_HEAD : CAND_STALE;
           end else if (head_bind) begin
             cand_count_q <= group_count;
-            cand_idx_q   <= 2'd0;
-            cand_beat_q  <= 5'd0;
-            cand_addr_q  <= {CAND_AW{1'b0}};
+            cand_idx_q <= 2'd0;
+            cand_beat_q <= 5'd0;
+            cand_beat_nz_q <= 1'b0;
+            cand_addr_q <= {CAND_AW{1'b0}};
             if (bind_body) begin
               cand_state_q <= CAND_BODY;
+              cand_body_q  <= 1'b1;
             end else begin
               cand_state_q <= cand_head_last ? CAND_IDLE : CAND_FLUSH;
             end
@@ -301,18 +311,23 @@ module tq_pre_cand (
             end
             if (cand_beat_q == LAST_PRED) begin
               cand_beat_q <= 5'd0;
-              cand_idx_q  <= cand_idx_q + 2'd1;
+              cand_beat_nz_q <= 1'b0;
+              cand_idx_q <= cand_idx_q + 2'd1;
             end else begin
               cand_beat_q <= cand_beat_q + 5'd1;
+              cand_beat_nz_q <= 1'b1;
             end
             if (body_done) begin
+              cand_body_q              <= 1'b0;
               cand_state_q             <= CAND_IDLE;
               ncand_q                  <= mb_ptype ? cand_count_q : 3'd0;
               flags_q[TQ_FLAG_IGNORED] <= ~mb_ptype;
             end else if (body_early) begin
+              cand_body_q             <= 1'b0;
               cand_state_q            <= CAND_IDLE;
               flags_q[TQ_FLAG_NOCAND] <= 1'b1;
             end else if (body_unclosed) begin
+              cand_body_q             <= 1'b0;
               cand_state_q            <= CAND_FLUSH;
               flags_q[TQ_FLAG_NOCAND] <= 1'b1;
             end
