@@ -135,13 +135,20 @@ module tq_ipred (
   // from joining the two flops, and halves the fan-out of each.
   reg  chroma_direct;
 
+  // The chroma row terms have a copy of their own, cleared by ipred_ready, which is low in
+  // every load cycle. It differs from chroma_direct only after an MB start in the load cycle,
+  // so synthesis keeps it apart and each copy drives 68 selects.
+  reg  chroma_row_direct;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      terms_direct  <= 1'b0;
-      chroma_direct <= 1'b0;
+      terms_direct      <= 1'b0;
+      chroma_direct     <= 1'b0;
+      chroma_row_direct <= 1'b0;
     end else begin
-      terms_direct  <= load_p5;
-      chroma_direct <= load_p5 & ~cost_mb_start;
+      terms_direct      <= load_p5;
+      chroma_direct     <= load_p5 & ~cost_mb_start;
+      chroma_row_direct <= load_p5 & ~ipred_ready;
     end
   end
 
@@ -509,7 +516,7 @@ module tq_ipred (
   end
 
   wire [ 4*TERM_W-1:0] chroma_column = chroma_direct ? column_cb[0+:4*TERM_W] : chroma_column_q;
-  wire [ 4*TERM_W-1:0] chroma_row = chroma_direct ? row_cb[0+:4*TERM_W] : chroma_row_q;
+  wire [ 4*TERM_W-1:0] chroma_row = chroma_row_direct ? row_cb[0+:4*TERM_W] : chroma_row_q;
 
   wire [16*TERM_W-1:0] chroma_plane;
 
