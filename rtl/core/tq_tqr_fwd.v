@@ -134,29 +134,21 @@ module tq_tqr_fwd (
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Stage 1: residual
+  // Stage 2: residual and forward row transform
   // ---------------------------------------------------------------------------
-  // Both residuals are formed and the replay select comes last, because the
-  // stored prediction arrives late through the store's read mux.
-  reg [N*RES_W-1:0] res_p1;
+  // The residual is formed from the stage-1 flops, so that the input ports
+  // reach only the replay select and the store's read mux.
+  wire [N*RES_W-1:0] res;
+  reg  [N*ROW_W-1:0] row_p2;
+  wire [N*ROW_W-1:0] row;
 
   generate
     for (i = 0; i < N; i = i + 1) begin : g_res
-      wire [RES_W-1:0] pixel = {1'b0, src[i*TQ_PIX_BITS+:TQ_PIX_BITS]};
-      wire [RES_W-1:0] fresh = pixel - {1'b0, pred[i*TQ_PIX_BITS+:TQ_PIX_BITS]};
-      wire [RES_W-1:0] stored = pixel - {1'b0, stored_pred[i*TQ_PIX_BITS+:TQ_PIX_BITS]};
+      wire [RES_W-1:0] pixel = {1'b0, src_p1[i*TQ_PIX_BITS+:TQ_PIX_BITS]};
 
-      always @(posedge clk) begin
-        res_p1[i*RES_W+:RES_W] <= replay ? stored : fresh;
-      end
+      assign res[i*RES_W+:RES_W] = pixel - {1'b0, pred_p1_q[i*TQ_PIX_BITS+:TQ_PIX_BITS]};
     end
   endgenerate
-
-  // ---------------------------------------------------------------------------
-  // Stage 2: forward row transform
-  // ---------------------------------------------------------------------------
-  reg  [N*ROW_W-1:0] row_p2;
-  wire [N*ROW_W-1:0] row;
 
   tq_transform_pass #(
       .IN_W   (RES_W),
@@ -164,7 +156,7 @@ module tq_tqr_fwd (
       .KIND   (TQ_XF_FORWARD),
       .COLUMNS(0)
   ) u_row (
-      .x(res_p1),
+      .x(res),
       .y(row)
   );
 
