@@ -76,6 +76,9 @@ module tq_tqr_fwd (
   reg [TQ_BLK_W-1:0] src_p4;
   reg [TQ_BLK_W-1:0] src_p5_q;
   reg [TQ_BLK_W-1:0] pred_p1_q;
+  reg [TQ_BLK_W-1:0] stored_p1;
+  reg replay_p1;
+  wire [TQ_BLK_W-1:0] pred_sel = replay_p1 ? stored_p1 : pred_p1_q;
   reg [TQ_BLK_W-1:0] pred_p2;
   reg [TQ_BLK_W-1:0] pred_p3;
   reg [TQ_BLK_W-1:0] pred_p4;
@@ -99,8 +102,10 @@ module tq_tqr_fwd (
     src_p3     <= src_p2;
     src_p4     <= src_p3;
     src_p5_q   <= src_p4;
-    pred_p1_q  <= replay ? stored_pred : pred;
-    pred_p2    <= pred_p1_q;
+    pred_p1_q  <= pred;
+    stored_p1  <= stored_pred;
+    replay_p1  <= replay;
+    pred_p2    <= pred_sel;
     pred_p3    <= pred_p2;
     pred_p4    <= pred_p3;
     pred_p5_q  <= pred_p4;
@@ -136,8 +141,8 @@ module tq_tqr_fwd (
   // ---------------------------------------------------------------------------
   // Stage 2: residual and forward row transform
   // ---------------------------------------------------------------------------
-  // The residual is formed from the stage-1 flops, so that the input ports
-  // reach only the replay select and the store's read mux.
+  // The replay select and the residual are formed from the stage-1 flops,
+  // so that the input ports reach no logic but the store's read mux.
   wire [N*RES_W-1:0] res;
   reg  [N*ROW_W-1:0] row_p2;
   wire [N*ROW_W-1:0] row;
@@ -146,7 +151,7 @@ module tq_tqr_fwd (
     for (i = 0; i < N; i = i + 1) begin : g_res
       wire [RES_W-1:0] pixel = {1'b0, src_p1[i*TQ_PIX_BITS+:TQ_PIX_BITS]};
 
-      assign res[i*RES_W+:RES_W] = pixel - {1'b0, pred_p1_q[i*TQ_PIX_BITS+:TQ_PIX_BITS]};
+      assign res[i*RES_W+:RES_W] = pixel - {1'b0, pred_sel[i*TQ_PIX_BITS+:TQ_PIX_BITS]};
     end
   endgenerate
 
