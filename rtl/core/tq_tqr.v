@@ -97,10 +97,13 @@ module tq_tqr (
   // ---------------------------------------------------------------------------
   // QP / 6
   // ---------------------------------------------------------------------------
-  reg [QDIV_W-1:0] qdiv;
+  // The QP is registered as it arrives and divided in stage 2, because the
+  // quotient is first read in stage 3.
+  reg [TQ_QP_W-1:0] qp_p1;
+  reg [ QDIV_W-1:0] qdiv;
 
   always @(*) begin
-    case (in_qp)
+    case (qp_p1)
       6'd0, 6'd1, 6'd2, 6'd3, 6'd4, 6'd5:       qdiv = 4'd0;
       6'd6, 6'd7, 6'd8, 6'd9, 6'd10, 6'd11:     qdiv = 4'd1;
       6'd12, 6'd13, 6'd14, 6'd15, 6'd16, 6'd17: qdiv = 4'd2;
@@ -131,7 +134,7 @@ module tq_tqr (
   reg recv_p8;
   reg recv_p9;
   reg recv_p10;
-  reg [C_W-1:0] ctl_p1;
+  reg [C_W-1:C_BLK] ctl_p1;
   reg [C_W-1:0] ctl_p2;
   reg [C_W-1:0] ctl_p3;
   reg [C_W-1:0] ctl_p4;
@@ -177,8 +180,9 @@ module tq_tqr (
   end
 
   always @(posedge clk) begin
-    ctl_p1  <= {in_tag, in_pass2, in_luma, in_chroma, in_slot, in_blk, qdiv};
-    ctl_p2  <= ctl_p1;
+    ctl_p1  <= {in_tag, in_pass2, in_luma, in_chroma, in_slot, in_blk};
+    qp_p1   <= in_qp;
+    ctl_p2  <= {ctl_p1, qdiv};
     ctl_p3  <= ctl_p2;
     comp_p3 <= ctl_p2[C_CHROMA] && ctl_p2[C_BLK+2];
     ctl_p4  <= ctl_p3;
