@@ -174,8 +174,8 @@ the current RTL.
 | The same on 6 held-out clips (other sizes and frame offsets) | at most 1.03 | 1.0318 (missed), with 40.9 against 139.1 RD evaluations per MB | `make ratio` |
 | Input bubbles per stream or configuration switch, full policy | at most 40, over 200 switches | worst 2, mean 2.0, over 222 and 223 switches (release 1.0) | `make switch` |
 | Input bubbles per switch, policy toggled, pruned policy, last MB with an output stalled at 64 pixels | at most 40 | worst 2 in each (release 1.0) | `make test-one TEST=switch_policy`, `switch_pruned`, `switch_last_mb` |
-| Clock, ASAP7 RVT slow corner, 1.876 ns, whole design | met | missed by 102 ps by synthesis's layout estimate (worst path before repair -451 ps); every unit meets it after layout (Table 3) | `make synth` |
-| Cells and area, whole design | none | 663,021 cells (174,709 flops), 117,375 um2 with 24 one-port macros | `make synth` |
+| Clock, ASAP7 RVT slow corner, 1.876 ns, whole design | met | met with 29 ps by synthesis's layout estimate (worst path before repair -321 ps, Known issues); every unit meets it after layout (Table 3) | `make synth` |
+| Cells and area, whole design | none | 676,076 cells (180,272 flops), 119,424 um2 with 24 one-port macros | `make synth` |
 | Formal proofs | proved | 5 proofs unbounded, 5 cover tasks reached | `make formal` |
 | Line and branch coverage of `rtl/core` | 90% | 99.4% lines (3,822 of 3,845), 98.2% branches (1,964 of 1,999), 41 of 41 test-plan cover points | `make coverage` |
 | Deliberate test bugs of the engine | every row killed or proved equivalent, at most 2 waived | 36 rows: 31 killed, 3 proved equivalent (m02, m23, m45), 2 waived (m14, m46) | `make mutants` |
@@ -187,15 +187,15 @@ are exact.
 
 | Unit | Cells | Flops | Area (um2) |
 |---|---|---|---|
-| tq_pool | 166,695 | 76,816 | 32,198 |
-| tq_cost (its tq_tqr: 115,937 cells, 19,152 flops) | 169,926 | 30,367 | 21,911 |
-| tq_inter (its tq_tqr the same) | 145,631 | 23,223 | 18,223 |
-| tq_regs (working set 49,350 cells, 21,049 flops; table RAM 13,458 um2) | 63,764 | 25,282 | 24,434 |
-| tq_out | 57,720 | 1,773 | 5,442 |
-| tq_pre | 26,620 | 9,995 | 5,815 |
-| tq_ipred | 14,705 | 2,912 | 2,012 |
-| tq_nbr | 13,367 | 3,940 | 6,958 |
-| input buffers, reset synchronizer and top-level glue | 4,593 | 401 | 381 |
+| tq_pool | 166,406 | 76,816 | 32,149 |
+| tq_cost (its tq_tqr: 117,743 cells, 21,076 flops) | 174,166 | 32,823 | 22,714 |
+| tq_inter (its tq_tqr the same) | 147,524 | 25,221 | 18,733 |
+| tq_regs (working set 49,033 cells, 21,470 flops; table RAM 13,458 um2) | 63,527 | 25,730 | 24,559 |
+| tq_out | 57,617 | 1,777 | 5,443 |
+| tq_pre | 27,036 | 10,045 | 5,839 |
+| tq_ipred | 21,731 | 3,522 | 2,658 |
+| tq_nbr | 13,712 | 3,941 | 6,968 |
+| input buffers, reset synchronizer and top-level glue | 4,357 | 397 | 361 |
 
 Every path between two units closes in one period. Each unit port has a
 share of the period, by default 35% for the driving unit and 65% for the
@@ -203,24 +203,24 @@ receiving one, and the paths that cross a unit have shares that add up to
 the period (microarchitecture, Section 5.1). A unit input wired straight to
 an engine input has the engine's own budget instead, 40% of the period at
 most and 5% at least, as in `syn/tq_top.sdc`. `pnr/tq_unit.sdc` sets these
-budgets for the unit being laid out. The engine has about 660,000 cells, so
+budgets for the unit being laid out. The engine has about 680,000 cells, so
 `make pnr` lays it out unit by unit from one configuration
 (`pnr/config.mk`) and that constraint file, at 1.876 ns with 40 ps of clock
 uncertainty, at the WC and BC corners. Table 3 gives every unit, laid out on
-the current RTL under these budgets (tq_ipred and tq_nbr, whose RTL and
-budgets did not change, from an earlier run).
+the current RTL under these budgets (tq_pool, whose RTL and budgets did not
+change, from an earlier run).
 
 | Unit | Cells after layout | Area (um2) | Macros | Router DRC violations | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Routed netlist against RTL |
 |---|---|---|---|---|---|---|---|---|---|
 | tq_pool | 332,121 | 46,174 | 0 | 0 | +28.5 | +37.9 | +192.6 | +5.9 | equivalent |
-| tq_cost | 214,438 | 25,652 | 0 | 0 | +47.7 | +29.9 | +173.2 | +11.8 | equivalent |
-| tq_inter | 168,171 | 20,239 | 0 | 0 | +123.5 | +28.2 | +246.3 | +4.0 | equivalent |
-| tq_tqr | 136,172 | 16,665 | 0 | 0 | +181.2 | +34.8 | +480.0 | +5.0 | equivalent |
-| tq_regs | 124,624 | 29,789 | 4 table RAMs | 0 | +57.5 | +34.3 | +224.8 | +6.7 | equivalent |
-| tq_pre | 50,330 | 7,913 | 4 candidate slots | 0 | +55.4 | +31.0 | +155.8 | +6.8 | equivalent |
-| tq_nbr | 20,941 | 7,686 | 4 line buffers | 0 | +50.2 | +57.3 | +242.0 | +6.6 | equivalent |
-| tq_ipred | 19,203 | 2,430 | 0 | 0 | +111.6 | +34.6 | +498.7 | +6.5 | equivalent |
-| tq_out | 10,769 | 1,270 | 0 | 0 | +74.8 | +44.4 | +213.1 | +5.8 | equivalent |
+| tq_cost | 223,665 | 26,761 | 0 | 0 | +117.2 | +32.1 | +178.7 | +9.1 | equivalent |
+| tq_inter | 175,078 | 21,142 | 0 | 0 | +152.0 | +29.4 | +254.2 | +4.2 | equivalent |
+| tq_tqr | 138,190 | 17,222 | 0 | 0 | +395.9 | +29.0 | +507.9 | +3.6 | equivalent |
+| tq_regs | 126,055 | 29,930 | 4 table RAMs | 0 | +61.0 | +31.3 | +205.4 | +9.8 | equivalent |
+| tq_pre | 50,154 | 7,904 | 4 candidate slots | 0 | +51.8 | +41.1 | +151.5 | +6.5 | equivalent |
+| tq_ipred | 25,829 | 3,048 | 0 | 0 | +343.9 | +37.9 | +533.3 | +6.7 | equivalent |
+| tq_nbr | 21,000 | 7,753 | 4 line buffers | 0 | +71.5 | +41.4 | +217.3 | +6.8 | equivalent |
+| tq_out | 10,762 | 1,286 | 0 | 0 | +80.2 | +58.3 | +214.2 | +6.3 | equivalent |
 Each row was measured by `make pnr-unit UNIT=name` and `make eq UNIT=name`.
 The synthesized netlist of `make synth` passes `make gls`: `clip_i` seed 1
 with 8,009 checks, and the start from X through reset with 432.
@@ -261,7 +261,7 @@ cabac-synth`).
 
 | Issue | Reason |
 |---|---|
-| Clock by synthesis's estimate | `make synth` misses 1.876 ns by 102 ps in synthesis's layout estimate on the current RTL, while every unit meets it after layout under its port budgets (Table 3). Three RTL states of this release were synthesized: -26 ps after the widest-picture mend of tq_pre, -153 ps after the median MV predictor of tq_inter_mvp, then the latest path, was given a stage of its own, and -102 ps after the PERF counters of tq_regs, then the latest path, were split. Each change moved the latest path into a unit that it did not touch, now the I4 cost sum of tq_cost_i4, so the estimate varies by 80 to 180 ps between small RTL edits and has no margin. Before repair the worst paths are the descriptor path from the source buffer into tq_regs_pic (-451 ps) and the DC path of tq_tqr (-412 ps). |
+| Margin of the whole-design clock | `make synth` meets 1.876 ns with 29 ps in synthesis's layout estimate on the current RTL, but some paths still exceed the period before repair (worst -321 ps, the chroma prediction select of tq_ipred; total -33.7 ns). Synthesis relaxes the whole clock around such paths and then builds adders and selects more slowly elsewhere, so the estimate of nearly equal RTL states varied from -51 to +96 ps, and the worst paths before repair moved between the chroma select of tq_ipred, the inverse transform of tq_tqr and the inter cost into the MB decision. |
 | Held-out cost ratio | The pruned policy gives 1.0318 of the full policy's cost on six held-out clips, over the 1.03 target (`make ratio`, which fails on it). The recommended thresholds were chosen on the six tuning clips (1.0290) and are not changed to fit the held-out set. With the neighbor-mode exit on, no setting came within 3% on the tuning clips. |
 | Coder cycles after skipped MBs | In P pictures an MB with many bins that follows skipped MBs takes its bins plus 56 cycles, up to 40 cycles over the target, because the coder takes a record only after its beat 55 and the skipped MBs leave no record waiting (6 of 720 MBs in `make cabac-perf`; its cycle-target result, `cabac_perf_target`, is listed in `dv/tests/known_fail.list`). Coding an MB while its record streams in would remove it. The initialization hold and the zero-word spill buffer removed the other two causes. |
 | Coder mutants not in CI | Seven of the coder's 30 rows survive their tests: six change a reset value that is loaded before any output uses it (m48, m53, m55, m56, m59, m61) and one writes a top-row entry into its slot register a cycle later (m51). The equivalence checker compares logic between matched registers and cannot prove them, and the table's two waivers are used. Every coder unit therefore stays in `dv/mutants/waiting.tsv`, and `make mutants` in CI runs the engine's rows only. |
@@ -270,6 +270,6 @@ cabac-synth`).
 | Sign-off runs | KLayout's DRC did not finish on any unit, because the deck's latch-up rule ran for over 80 minutes on tq_ipred. LVS cannot run for ASAP7 with the installed tools, because neither the stock flow nor the kit has an LVS deck for KLayout, Magic or Netgen. The deck cannot see inside the RAM macros or the unit pins on datatype 251, and on test shapes it missed 10 nm gaps between 18 nm wires on M1 to M3. Gate-level runs are zero-delay. The coder has not been laid out. |
 | CI time | `.ci/run` took about 50 minutes on a clean clone, on a machine loaded by layout runs, over the half hour aimed at. The engine's tests, the Verilator builds of both testbenches, the coder's proofs, the mutant runs and the Verilator run of `wide_256` for coverage take most of it. |
 | Port reference register | The port delays count from the first register that the timer lists. The units have no clock gate, so every register sits at a leaf of one balanced tree, but a register behind a gate would make every port of its unit late by the gate's delay. |
-| Test weaknesses | The fetch cancel is reached only by `tb_regs`. `tb_pre` no longer checks the descriptor fields, which tq_regs now takes from the source buffer. The saturation of the stage-2 cycle counter is checked by an assertion but never reached. The rules for two aborts accepted back to back (one ABORT write and one internal abort, of two pictures, never a third) are checked in simulation only. No top-level run codes a picture 256 MBs wide and more than two rows high (the coder's record input bench runs one of 256 x 144), `wide_256` does not force the 8x16 shape at (255,1), where the directional rule takes D in place of C, and `tb_nbr` never forwards a top-right neighbor. The coder's synthetic records are decoded by ffmpeg without a pixel comparison, an APB abort is never issued in the same cycle as a record beat, the bytes of a cut NAL unit after its start code are not checked, the joined tests run clean traffic only (no reset, abort or error) and at most three of the eight streams, and no clip reaches the bin-count limit, which only synthetic records test. The scoreboard takes an ABORT write at its completing edge, a cycle ahead of the engine, and closes a picture on its last beat rather than a cycle later, so an abort in the exact cycle a picture closes could be misjudged; no run has hit this. |
+| Test weaknesses | The fetch cancel is reached only by `tb_regs`. `tb_pre` no longer checks the descriptor fields, which tq_regs now takes from the source buffer. The saturation of the stage-2 cycle counter is checked by an assertion but never reached. The rules for two aborts accepted back to back (one ABORT write and one internal abort, of two pictures, never a third) are checked in simulation only. No top-level run codes a picture 256 MBs wide and more than two rows high (the coder's record input bench runs one of 256 x 144), `wide_256` does not force the 8x16 shape at (255,1), where the directional rule takes D in place of C, and `tb_nbr` never forwards a top-right neighbor. The coder's synthetic records are decoded by ffmpeg without a pixel comparison, an APB abort is never issued in the same cycle as a record beat, the bytes of a cut NAL unit after its start code are not checked, the joined tests run clean traffic only (no reset, abort or error) and at most three of the eight streams, and no clip reaches the bin-count limit, which only synthetic records test. The scoreboard takes an ABORT write at its completing edge, a cycle ahead of the engine, and closes a picture on its last beat rather than a cycle later, so an abort in the exact cycle a picture closes could be misjudged; no run has hit this. No test reaches the saturation of the inter rate sum at 65,535, so the single clamp of tq_inter_fin rests on its width argument and two assertions. The copy of the I16 AC neighbor counts in tq_cost_i16 is taken a cycle after the pass-2 start on the rule that a slot's counts do not change in between, which no bound checker asserts. `tb_ipred` issues the I16 and chroma blocks of a mode in the order that the predictor relies on (asserted by `tq_ipred_chk` in every run), so it no longer sends them in random order. The interface does not give the edge at which each input's TREADY first rises after reset, so `port_cycles` prints that wait without judging it. |
 | Waived deliberate test bugs | m14 (the marker count at which descriptors are held, which the specification does not fix) and m46 (a reset value that every launch overwrites before it is read, which the equivalence checker cannot prove because it compares next-state logic under reset). |
 | Area | The pool holds about 77,000 flops and the working set about 21,000, as the microarchitecture specifies. |
