@@ -35,7 +35,7 @@ run time.
 
 The same testbench builds in the simulator and in Verilator. ``make test``
 runs the whole list in the simulator and the list ``dv/tests/regress_vl.list``
-in Verilator. ``make test`` last gave 171 passed, 0 failed for the engine and
+in Verilator. ``make test`` last gave 173 passed, 0 failed for the engine and
 the joined runs, with no known failure, in the CI entry point on a clean
 clone. The cover points of the test plan (MB types, every I4, I16 and chroma
 mode chosen, QP 0 and 51, width 4, width 256 with an MB of a second row,
@@ -954,8 +954,8 @@ out of ``all`` with the reason printed, until the change in which its own
 tests first pass removes it from that list. The run copies ``rtl/`` and
 ``dv/`` once, checks that each row's test passes on that unchanged copy, and
 takes every row through these steps in its own copy. The rows with an
-equivalence proof in ``dv/mutants/proofs.tsv`` start first, because the proof
-of m45 alone runs for minutes, and the runs on the unchanged copy go alongside
+equivalence proof in ``dv/mutants/proofs.tsv`` start first, because a proof
+can run for minutes, and the runs on the unchanged copy go alongside
 the rows. A row counts only once its test has passed on the unchanged copy.
 
 1. The old text must be exactly the code on the named line, without
@@ -1067,6 +1067,19 @@ The four-lane table RAM rewrote the working-set fetch, so the text of m22
 scale) no longer exists. Both rows left the table, and m46 (control) and m47
 (data) were drawn over ``tq_regs_ws.v`` in their place. m23 kept its line.
 
+The re-timing for the whole-design clock removed the lines of six rows: m42,
+m43 and m44 (the pointers of the input buffer, which now keeps its oldest beat
+in an entry of its own), m30 (a chroma select of the DC path, now in
+``tq_tqr_dc_inv.v``), m45 (the sign extension of the old dequantizer) and m08
+(the store decode of the I4 predictor). They left the table, and m78 to m80
+(input buffer, two control rows and one data row), m81 and m82 (tq_tqr, data)
+and m83 (tq_ipred, control) were drawn in their place. m78 changes the reset
+value of the buffer's head flag, which no run can observe at the ports because
+the first descriptor after reset always meets a ready ingest side. The bound
+checker of the buffer compares the flag with the packet heads seen at its port,
+and that assertion kills the row. The rows whose text moved within its file
+were renumbered.
+
 7.4 Output formatter rows
 -------------------------
 
@@ -1130,29 +1143,12 @@ were not checked by hand.
 7.6 Last run
 ------------
 
-The move of the stage-7 range check of the inverse transform onto the
-carry-save pair removed the line of m29 (a ``qdiv`` case of the old check),
-so m29 left the table, and m45 was drawn as a data row over
-``tq_tqr_inv.v``. m45 widens a sign-extension replication that the
-assignment truncates to the same bits, so it cannot change the design. Its
-eqy proof treats the shared arithmetic modules (``tq_csa_tree``,
-``tq_add_prefix``, ``tq_transform_pass``) as black boxes, which the line does
-not reach, and runs on four jobs. The stage-1 abort changes moved m20, m33
-and m34 within ``tq_pre.v``, and they were renumbered.
-
-``make mutants`` in the CI entry point, with eight jobs on an 8-core machine,
-ran all 36 rows of the current table. It killed 31 rows, proved 3 equivalent
-(m02, m23 and m45) and left 2 waived (m14 and m46), with no survivor, no
-build error and no line gone. The 18 control rows and 18 data rows are
-spread over all units. Table 9 gives every row, with the tests of that run,
-each of which ran every seed of its list.
-
-The runner with one seed a row and the proofs first gave the same results
-on the same RTL (``make mutants`` with three jobs). It took 907 seconds of
-wall time against 718 seconds for the runner before it, because the machine
-was loaded by other work during the second run. The proof of m45 alone took
-895 seconds there against 515 in the first, on the same inputs, and it sets
-the wall time of both runs, which the change of seeds cannot shorten.
+``make mutants`` in the CI entry point, with eight jobs on an 8-core machine
+shared with layout runs, ran all 36 rows of the current table. It killed 32
+rows, proved 2 equivalent (m02 and m23) and left 2 waived (m14 and m46), with
+no survivor, no build error and no line gone. Table 9 gives every row, with
+the tests of that run without their seeds, which ``dv/mutants/mutants.tsv``
+gives. A row without a seed ran every seed of its test.
 
 Table 9. Mutant results of the last run.
 
@@ -1163,7 +1159,6 @@ m02  cost  control top:abort_out                    equivalent
 m04  inter control top:abort_lag                    killed
 m06  inter data    top:abort_lag                    killed
 m07  ipred control unit:dv/unit/ipred/tb_ipred.f    killed
-m08  ipred control unit:dv/unit/ipred/tb_ipred.f    killed
 m09  ipred data    unit:dv/unit/ipred/tb_ipred.f    killed
 m10  nbr   control unit:dv/unit/nbr/tb_nbr.f        killed
 m11  nbr   data    unit:dv/unit/nbr/tb_nbr.f        killed
@@ -1177,7 +1172,6 @@ m18  pool  data    top:abort_lag                    killed
 m20  pre   control top:abort_lag                    killed
 m23  regs  data    unit:dv/unit/regs/tb_regs.f      equivalent
 m28  tqr   control unit:dv/unit/tqr/tb_tqr.f        killed
-m30  tqr   data    unit:dv/unit/tqr/tb_tqr.f        killed
 m31  cost  data    unit:dv/unit/cost/tb_cost_rate.f killed
 m32  inter data    top:mvp_neighbors                killed
 m33  pre   data    top:malformed                    killed
@@ -1189,12 +1183,14 @@ m38  cost  data    unit:dv/unit/satd/tb_satd.f      killed
 m39  pre   control unit:dv/unit/spp/tb_spp.f        killed
 m40  pre   data    unit:dv/unit/spp/tb_spp.f        killed
 m41  cost  control unit:dv/unit/cost/tb_cost_seq.f  killed
-m42  axis  control top:rand_inter                   killed
-m43  axis  control top:rand_inter                   killed
-m44  axis  control top:rand_inter                   killed
-m45  tqr   data    unit:dv/unit/tqr/tb_tqr.f        equivalent
 m46  regs  control unit:dv/unit/regs/tb_regs.f      waived
 m47  regs  data    unit:dv/unit/regs/tb_regs.f      killed
+m78  axis  control top:rand_inter                   killed
+m79  axis  control top:rand_inter                   killed
+m80  axis  data    top:rand_inter                   killed
+m81  tqr   data    unit:dv/unit/tqr/tb_tqr.f        killed
+m82  tqr   data    unit:dv/unit/tqr/tb_tqr.f        killed
+m83  ipred control unit:dv/unit/ipred/tb_ipred.f    killed
 ==== ===== ======= ================================ ==========
 
 8 Formal proofs

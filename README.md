@@ -178,7 +178,7 @@ the current RTL.
 | Cells and area, whole design | none | 676,076 cells (180,272 flops), 119,424 um2 with 24 one-port macros | `make synth` |
 | Formal proofs | proved | 5 proofs unbounded, 5 cover tasks reached | `make formal` |
 | Line and branch coverage of `rtl/core` | 90% | 99.4% lines (3,822 of 3,845), 98.2% branches (1,964 of 1,999), 41 of 41 test-plan cover points | `make coverage` |
-| Deliberate test bugs of the engine | every row killed or proved equivalent, at most 2 waived | 36 rows: 31 killed, 3 proved equivalent (m02, m23, m45), 2 waived (m14, m46) | `make mutants` |
+| Deliberate test bugs of the engine | every row killed or proved equivalent, at most 2 waived | 36 rows: 32 killed, 2 proved equivalent (m02, m23), 2 waived (m14, m46) | `make mutants` |
 
 Table 2 gives cells, flops and area per unit from the whole-design synthesis
 (`make synth`). Logic is optimized across module borders before it is
