@@ -1306,28 +1306,29 @@ stamp and options it ran with, and ``make coverage`` takes such a run and its
 data as they are instead of running it again. Every other run, and every run
 after a change of any of those files, runs anew.
 
-Table 11 gives the figures of the last run, on the RTL of commit 84b8076
-with three jobs, after ``make test`` had made the build and the runs of
-``dv/tests/regress_vl.list``. That run took 50 seconds of wall time, and
-one build and all runs without ``make test`` before it took 533 seconds on
-the released RTL, of which about 315 went to the build.
+Table 11 gives the figures of the last run, in the CI entry point on a clean
+clone, after ``make test`` had made the build and the runs of
+``dv/tests/regress_vl.list``.
 
 Table 11. Coverage of ``rtl/core``.
 
 ================ ======== ========================= ==================
 Figure           Target   Measured                  Run
 ================ ======== ========================= ==================
-Lines            90%      99.4% (3,692 of 3,715)    ``make coverage``
-Branches         90%      98.6% (1,890 of 1,916)    ``make coverage``
+Lines            90%      99.0% (4,200 of 4,241)    ``make coverage``
+Branches         90%      96.7% (2,194 of 2,269)    ``make coverage``
 Test-plan points all 41   41 of 41                  ``make coverage``
 ================ ======== ========================= ==================
 
-Every run of the lists passed. The most missed lines are in ``tq_nbr`` (7, the
-forwarding of a write-back into the top-row registers), ``tq_cost_ctrl``
-(4, the stage-2 drop of an aborted MB), ``tq_out`` (4, the stage-3 drop of
-an aborted MB, which the formatter's cover task reaches) and ``tq_tqr_dc``
-(3, the arm of the largest DC scaling shift). The simulator's regression is
-not measured, because the simulator counts no line or branch coverage.
+Every run of the lists passed. The most missed lines are in
+``tq_ipred_plane`` (13, the constant functions that form the signed digits
+and the adder depth of the plane terms, which are evaluated only at
+elaboration and have no exclusion), ``tq_regs_ws`` (9, of which 8 are the
+constant function of the position class), ``tq_nbr`` (7, the forwarding of a
+write-back into the top-row registers), ``tq_cost_ctrl`` (4, the stage-2 drop
+of an aborted MB) and ``tq_out`` (4, the stage-3 drop of an aborted MB, which
+the formatter's cover task reaches). The simulator's regression is not
+measured, because the simulator counts no line or branch coverage.
 
 Table 12 lists the exclusions (``dv/coverage/exclusions.vlt``).
 
@@ -1344,7 +1345,4 @@ Points                     Reason
 ``term_pixels`` in         constant function, evaluated only at
 ``tq_pre_spp``             elaboration for the pixel pairs of the SPP
                            terms
-``default`` arm of the     the register file enables a bank write only
-bank write in              for the nine scalar indices, each with its
-``tq_regs_bank``           own arm
 ========================== =============================================
