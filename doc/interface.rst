@@ -20,7 +20,9 @@ Pictures are 4 to 256 MBs wide (64 to 4096 pixels) and 1 to 144 MBs high.
 Eight streams share the engine at picture granularity. A picture of one
 stream must enter completely, in raster order, before a picture of any stream
 starts. Every MB carries a 4-bit picture tag, assigned upstream per stream,
-that names its picture on both inputs and both outputs.
+that names its picture on both inputs and both outputs. After a stream's
+first picture since reset, each of its pictures takes a tag one to eight
+ahead of the latest tag that the stream started (modulo 16).
 
 2 Ports
 =======
@@ -144,8 +146,7 @@ including the next TLAST. A descriptor other than (0,0) whose position is
 not the next MB of its stream's current picture in raster order, or that
 names another stream or picture while a picture is unfinished, is misplaced,
 and its packet is malformed too. A (0,0) descriptor that arrives while
-another picture is still entering is a restart. A restart carries a tag other
-than that of the picture it cuts. It sets ``SRC_MALFORMED``,
+another picture is still entering is a restart. It sets ``SRC_MALFORMED``,
 aborts that picture and starts its own (Section 10), and its MB is encoded.
 An aborted picture is no longer entering, so a (0,0) descriptor after its
 abort starts its picture without ``SRC_MALFORMED``.
