@@ -3,6 +3,7 @@
 # mutants.py : run or draw the deliberate test bugs
 # =============================================================================
 """usage: mutants.py run OUTDIR CLIPDIR [JOBS]
+       mutants.py prove OUTDIR ID...
        mutants.py draw COUNT control|data FILE..."""
 
 import os, re, shutil, subprocess, sys
@@ -88,15 +89,24 @@ def test(name, folder, clips):
     return "timeout" if 124 in codes else "pass" if codes and not any(codes) else "error"
 
 
-def prove(row, folder, jobs=4):
-    """Settle a survivor from proofs.tsv: an equivalence proof, or a waiver with its reason."""
-    proofs = {p["id"]: p for p in read(PROOFS, ("id", "top", "blackbox", "nomatch", "reason"))}
-    if row["id"] not in proofs or proofs[row["id"]]["top"] == "waived":
-        return "waived" if row["id"] in proofs else "survived"
-    proof = proofs[row["id"]]
-    top, boxes, nomatch = proof["top"], proof["blackbox"].split(","), proof["nomatch"].split()
+PROOF_COLUMNS = ("id", "method", "top", "boxes", "nomatch", "harness", "reason")
+
+
+def rtl_files(row, folder):
     flist = "rtl/tq_cabac.f" if row["file"].startswith("rtl/cabac/") else "rtl/tq_top.f"
-    files = [l.strip() for l in open(os.path.join(folder, flist)) if l.startswith("rtl/")]
+    return [l.strip() for l in open(os.path.join(folder, flist)) if l.startswith("rtl/")]
+
+
+def prove(row, folder, jobs=4):
+    """Settle a survivor from proofs.tsv: an eqy proof, a sequential miter, or a waiver."""
+    proofs = {p["id"]: p for p in read(PROOFS, PROOF_COLUMNS)}
+    proof = proofs.get(row["id"])
+    if not proof or proof["method"] == "waived":
+        return "waived" if proof else "survived"
+    if proof["method"] == "seq":
+        return seq_prove(row, folder, proof)
+    top, boxes, nomatch = proof["top"], proof["boxes"].split(","), proof["nomatch"].split()
+    files = rtl_files(row, folder)
     text = ""
     for side, base in (("gold", os.path.join(os.path.dirname(folder), "source")), ("gate", folder)):
         text += "[%s]\nread_slang -I %s/rtl/include %s --top %s %s\nprep -top %s\n\n" % (
@@ -111,7 +121,117 @@ def prove(row, folder, jobs=4):
     return "equivalent" if rc == 0 else "survived"
 
 
-def mutate(row, out, clips, jobs=4):
+# -----------------------------------------------------------------------------
+# Sequential miter: both copies from one reset, proved by ABC's dprove
+# -----------------------------------------------------------------------------
+# Each copy of the top is flattened. An instance of a module named in boxes is
+# cut out: its outputs become inputs that both copies share, and its inputs
+# become outputs that are compared, so that equal inputs of the box stand for
+# equal outputs. Every register starts at zero in both copies, reset is low in
+# the first cycle and free after it, and every output is compared in every
+# cycle outside reset. A harness (dv/mutants/harness/) may name env_ok, the
+# rule that the inputs of a cycle keep, and mask_PORT, the cycles in which
+# output PORT is compared; it reads the inputs by name and each copy's outputs
+# as gold_PORT and gate_PORT. Once env_ok has been low, nothing is compared.
+def side_script(side, base, files, top, boxes):
+    lines = ["read_slang -I %s/rtl/include %s --top %s %s" % (
+        base, " ".join(os.path.join(base, f) for f in files), top,
+        " ".join("--blackboxed-module " + box for box in boxes)),
+        "hierarchy -top %s" % top, "proc", "flatten"]
+    lines += ["expose -evert -sep __ t:%s" % box for box in boxes]
+    lines += ["select -clear", "rename %s tq_%s" % (top, side), "design -stash %s" % side]
+    return "\n".join(lines) + "\n"
+
+
+def ports(json_file, module):
+    import json
+    found = json.load(open(json_file))["modules"][module]["ports"]
+    return [(name, port["direction"], len(port["bits"])) for name, port in found.items()]
+
+
+def ident(name):
+    """A Verilog name for a port, escaped where the cut gave it dots or brackets."""
+    return name if re.fullmatch(r"[A-Za-z_]\w*", name) else "\\%s " % name
+
+
+def miter_text(top_ports, env_ports):
+    width = lambda n: "[%d:0] " % (n - 1) if n > 1 else ""
+    ins = [(n, w) for n, d, w in top_ports if d == "input"]
+    outs = [(n, w) for n, d, w in top_ports if d == "output"]
+    text = "module tq_seq_miter (\n%s,\n    output bad\n);\n" % ",\n".join(
+        "    input %s%s" % (width(w), ident(n)) for n, w in ins)
+    for n, w in outs:
+        text += "  wire %s%s, %s;\n" % (width(w), ident("gold_" + n), ident("gate_" + n))
+    for side in ("gold", "gate"):
+        text += "  tq_%s u_%s (\n%s\n  );\n" % (side, side, ",\n".join(
+            ["      .%s(%s)" % (ident(n), ident(n)) for n, _ in ins] +
+            ["      .%s(%s)" % (ident(n), ident(side + "_" + n)) for n, _ in outs]))
+    names = {n for n, _, _ in env_ports}
+    masks = {n[5:] for n in names if n.startswith("mask_")}
+    unknown = names - {n for n, _ in ins} - {"gold_" + n for n, _ in outs} - {
+        "gate_" + n for n, _ in outs} - {"mask_" + n for n in masks} - {"env_ok"}
+    if unknown or masks - {n for n, _ in outs}:
+        sys.exit("harness ports that name no port of the top: %s" % sorted(
+            unknown | (masks - {n for n, _ in outs})))
+    for n in sorted(masks):
+        text += "  wire %s;\n" % ident("mask_" + n)
+    text += "  wire env_ok;\n"
+    if env_ports:
+        text += "  tq_seq_env u_env (\n%s\n  );\n" % ",\n".join(
+            "      .%s(%s)" % (ident(n), ident(n)) for n, _, _ in env_ports)
+    if "env_ok" not in names:
+        text += "  assign env_ok = 1'b1;\n"
+    text += "  reg started = 1'b0;\n  reg broken = 1'b0;\n"
+    text += "  wire keep = env_ok && (started || !rst_n);\n"
+    text += "  always @(posedge clk) begin\n    started <= 1'b1;\n"
+    text += "    broken  <= broken || !keep;\n  end\n"
+    text += "  wire differ = %s;\n" % " ||\n      ".join(
+        "(%s(%s != %s))" % ("%s && " % ident("mask_" + n) if n in masks else "",
+                            ident("gold_" + n), ident("gate_" + n)) for n, _ in outs)
+    text += "  assign bad = !broken && keep && rst_n && differ;\nendmodule\n"
+    return text
+
+
+def seq_prove(row, folder, proof, seconds=600):
+    source = os.path.join(os.path.dirname(folder), "source")
+    top, files = proof["top"], rtl_files(row, folder)
+    boxes = [b for b in proof["boxes"].split(",") if b != "-"]
+    work = os.path.join(folder, "seq")
+    os.makedirs(work, exist_ok=True)
+    harness = proof["harness"] if proof["harness"] != "-" else None
+    script = side_script("gold", source, files, top, boxes) + "design -load gold\n"
+    script += "write_json %s/gold.json\n" % work
+    if harness:
+        script += "design -reset\nread_verilog -sv %s\nhierarchy -top tq_seq_env\n" % (
+            os.path.join(source, harness))
+        script += "write_json %s/env.json\n" % work
+    open(os.path.join(work, "ports.ys"), "w").write(script)
+    if sh(["yosys", "-q", "ports.ys"], work, os.path.join(work, "ports.log")) != 0:
+        return "error (miter ports)"
+    env = ports(os.path.join(work, "env.json"), "tq_seq_env") if harness else []
+    open(os.path.join(work, "miter.v"), "w").write(
+        miter_text(ports(os.path.join(work, "gold.json"), "tq_gold"), env))
+    script = side_script("gold", source, files, top, boxes)
+    script += side_script("gate", folder, files, top, boxes)
+    script += "design -copy-from gold -as tq_gold tq_gold\n"
+    script += "design -copy-from gate -as tq_gate tq_gate\n"
+    script += "read_verilog -sv miter.v %s\n" % (os.path.join(source, harness) if harness else "")
+    script += "\n".join(("hierarchy -top tq_seq_miter", "proc", "flatten", "memory_map",
+                         "opt_clean", "async2sync", "techmap", "opt -fast", "dffunmap",
+                         "opt_clean", "setundef -undriven -zero", "setundef -init -zero",
+                         "aigmap", "write_aiger -zinit miter.aig")) + "\n"
+    open(os.path.join(work, "miter.ys"), "w").write(script)
+    if sh(["yosys", "-q", "miter.ys"], work, os.path.join(work, "miter.log")) != 0:
+        return "error (miter build)"
+    rc = sh(["yosys-abc", "-c", "read_aiger miter.aig; print_stats; dprove"], work,
+            os.path.join(work, "dprove.log"), seconds)
+    log = open(os.path.join(work, "dprove.log")).read()
+    if rc == 0 and "Networks are equivalent" in log:
+        return "equivalent"
+    return "timeout (proof)" if rc == 124 else "survived"
+
+
+def mutate(row, out, clips, jobs=4, proof_only=False):
     folder = os.path.join(out, row["id"])
     shutil.rmtree(folder, ignore_errors=True)
     for part in ("rtl", "dv"):
@@ -126,6 +246,8 @@ def mutate(row, out, clips, jobs=4):
         lines[number] = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
         lines[number] += row["new"]
         open(path, "w").write("\n".join(lines))
+    if proof_only:
+        return prove(row, folder, jobs)
     result = test(row["test"], folder, clips)
     if "file" not in row:
         return result
@@ -152,8 +274,7 @@ def run(out, clips, jobs=2):
     # Rows that end in an equivalence proof take longest, so they start first.
     # Every test must pass on the unchanged RTL before its rows count, and the
     # clean runs go alongside the rows rather than ahead of them.
-    proofs = {p["id"] for p in read(PROOFS, ("id", "top", "blackbox", "nomatch", "reason"))
-              if p["top"] != "waived"}
+    proofs = {p["id"] for p in read(PROOFS, PROOF_COLUMNS) if p["method"] != "waived"}
     order = sorted(range(len(rows)), key=lambda i: rows[i]["id"] not in proofs)
     with ThreadPoolExecutor(int(jobs)) as pool:
         # A proof splits into thousands of small runs; it may use every job,
@@ -172,8 +293,11 @@ def run(out, clips, jobs=2):
             handle.write(line + "\n")
             print(line)
     print(", ".join("%s %d" % (r, results.count(r)) for r in sorted(set(results))))
-    # At most two survivors may stand waived
-    good = sum(r in ("killed", "equivalent") for r in results) + min(2, results.count("waived"))
+    # At most two rows of each block (the engine, the coder) may stand waived
+    good = sum(r in ("killed", "equivalent") for r in results)
+    for coder in (False, True):
+        good += min(2, sum(r == "waived" and row["file"].startswith("rtl/cabac/") == coder
+                           for row, r in zip(rows, results)))
     print("%d passed, %d failed" % (good, len(results) - good))
     return 0 if good == len(results) else 1
 
@@ -280,7 +404,20 @@ def draw(count, kind, *files):
     print("\n".join("\t".join(row) for row in added))
 
 
+def prove_only(out, *ids):
+    """Apply each named row and run its proof alone, without its test."""
+    rows = [row for row in read(TABLE, COLUMNS) if row["id"] in ids]
+    out = os.path.realpath(out)
+    shutil.rmtree(os.path.join(out, "source"), ignore_errors=True)
+    for part in ("rtl", "dv"):
+        shutil.copytree(os.path.join(ROOT, part), os.path.join(out, "source", part))
+    results = [mutate(row, out, None, 4, True) for row in rows]
+    for row, result in zip(rows, results):
+        print("%-4s %-10s %s" % (row["id"], row["unit"], result))
+    return 0 if all(r in ("equivalent", "waived") for r in results) and results else 1
+
+
 if __name__ == "__main__":
-    if len(sys.argv) < 3 or sys.argv[1] not in ("run", "draw"):
+    if len(sys.argv) < 3 or sys.argv[1] not in ("run", "prove", "draw"):
         sys.exit(__doc__)
-    sys.exit(run(*sys.argv[2:]) if sys.argv[1] == "run" else draw(*sys.argv[2:]))
+    sys.exit({"run": run, "prove": prove_only, "draw": draw}[sys.argv[1]](*sys.argv[2:]))
