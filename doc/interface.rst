@@ -133,8 +133,9 @@ The MB at (0,0) starts a picture and always starts a slice, whatever its
 clipped to 0 to 51.
 
 A descriptor is accepted only while a source buffer half and a
-descriptor-queue entry are free and no abort marker is held back, so
-``s_src_tready`` can stay low on a descriptor beat. This holds for every
+descriptor-queue entry are free, and it can also wait while abort markers are
+queued for the output streams, so ``s_src_tready`` can stay low on a
+descriptor beat. This holds for every
 descriptor, including those of an aborted picture. Pixel beats are accepted
 at one a cycle while a source buffer half is free. MBs of a stream that is
 disabled or has no committed bank are accepted at one beat a cycle, dropped,

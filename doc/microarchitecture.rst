@@ -644,9 +644,10 @@ in its setup or first access cycle and decides it in the next cycle. It then
 lets a write take effect in the cycle after the transfer completes, because
 a descriptor reaches tq_regs one cycle after its port transfer. The source
 buffer admits a packet head only when it is empty and tq_pre shows ready,
-with no abort-marker backlog, and tq_pre takes every head it is given. The
-backlog therefore holds descriptors at the port, and tq_top ties the
-``out_mk_hold`` input of tq_pre low.
+and while fewer than eight abort markers wait in the marker queue of tq_out,
+and tq_pre takes every head it is given. A backlog of eight markers therefore
+holds descriptors at the port, and tq_top ties the ``out_mk_hold`` input of
+tq_pre low.
 
 tq_cost pulses ``cost_perf_done`` when an MB's decision is complete,
 with ``cost_perf_cycles`` (16 bits, saturating) counting from
