@@ -780,7 +780,9 @@ source input. The limit is 40 bubbles per switch.
 Every path holds at most one 32-bit add or one 16x16 multiply. The quantizer
 multiply, the squared errors and the lambda-rate product each have a stage
 of their own. Arrays over 4,096 bits sit in ``tq_ram_sp``, which maps them to
-macros in synthesis.
+macros in synthesis. The wrapper gives a read's word in the next cycle and
+keeps it on ``rdata`` until the next read, behind a macro too, whose output it
+holds in a register.
 
 The luma request to the predictor (Table 8) leaves flops of its own in
 tq_cost, loaded beside the issue registers with the block index already
