@@ -202,7 +202,7 @@ def seq_prove(row, folder, proof, seconds=600):
     script = side_script("gold", source, files, top, boxes) + "design -load gold\n"
     script += "write_json %s/gold.json\n" % work
     if harness:
-        script += "design -reset\nread_verilog -sv %s\nhierarchy -top tq_seq_env\n" % (
+        script += "design -reset\nread_verilog -sv %s\nhierarchy -top tq_seq_env\nproc\n" % (
             os.path.join(source, harness))
         script += "write_json %s/env.json\n" % work
     open(os.path.join(work, "ports.ys"), "w").write(script)
