@@ -223,7 +223,10 @@ END      ae to nal      the slice's data is complete (flush done, stop bit and
                         slice ends the picture
 ======== ============== ======================================================
 
-The sequencer sends a CUT for every cut slot that is the first of its picture
+Every bin belongs to a slice whose SLICE went ahead of it, so after a reset
+the first token with a bin always follows a SLICE, because a slot is coded
+only in an open picture and a picture opens with its first slice. The
+sequencer sends a CUT for every cut slot that is the first of its picture
 to reach it (close set) or that starts a slice (release set), and no bin of a
 cut slot. The arithmetic coder drops its state on CUT and passes it on.
 

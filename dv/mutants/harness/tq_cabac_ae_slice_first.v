@@ -28,7 +28,7 @@ module tq_seq_env (
     end
   end
 
-  // Tambaqui CABAC Microarchitecture, Section 5 Tokens (Table 4): SLICE precedes the first bin
+  // Tambaqui CABAC Microarchitecture, Section 5 Tokens: a SLICE goes ahead of the first bin
   assign env_ok = slice_seen || !(take && se_tok_kind == SE_BIN);
 
 endmodule
