@@ -133,6 +133,16 @@ def prove(row, folder, jobs=4):
 # rule that the inputs of a cycle keep, and mask_PORT, the cycles in which
 # output PORT is compared; it reads the inputs by name and each copy's outputs
 # as gold_PORT and gate_PORT. Once env_ok has been low, nothing is compared.
+#
+# A row that names registers in nomatch gets a speculatively reduced miter
+# instead. Every other register of the mutated copy is taken to equal the
+# register of the same name in the design, and is read from it, and the miter
+# gains a check that the next values of each such pair agree in every cycle
+# that is still compared. This is needed where a register may differ only in
+# states in which it is not read (a reset value that is loaded before use),
+# because induction cannot merge the registers that depend on it and PDR
+# then has to learn every pair's equality on its own. A wrong guess makes
+# a check fail, so it can cost a proof but never give one.
 def side_script(side, base, files, top, boxes):
     lines = ["read_slang -I %s/rtl/include %s --top %s %s" % (
         base, " ".join(os.path.join(base, f) for f in files), top,
@@ -192,6 +202,97 @@ def miter_text(top_ports, env_ports):
     return text
 
 
+def flop_names(module):
+    """Each flop of the two copies by side, register name and bit."""
+    names, readers = {}, {}
+    for name, net in module["netnames"].items():
+        for i, b in enumerate(net["bits"]):
+            if not net.get("hide_name") and isinstance(b, int):
+                names.setdefault(b, []).append((name, i))
+    for cell in module["cells"].values():
+        for port, bits in cell["connections"].items():
+            if cell["port_directions"].get(port) == "input":
+                for b in bits:
+                    readers.setdefault(b, []).append(cell)
+    flops = {}
+    for _, cell in sorted(module["cells"].items()):
+        if cell["type"] != "$_DFF_P_":
+            continue
+        q = cell["connections"]["Q"][0]
+        # a register with reset is named after the reset mux that async2sync adds
+        found = names.get(q) or [n for c in readers.get(q, []) if c["type"] == "$_MUX_"
+                                 for n in names.get(c["connections"]["Y"][0], [])]
+        for name, i in found:
+            side, _, reg = name.partition(".")
+            if side in ("u_gold", "u_gate"):
+                flops.setdefault((side, reg, i), cell)
+    return flops
+
+
+def speculate(source, target, nomatch):
+    """Write the speculatively reduced miter, or return why it cannot be built."""
+    import json
+    design = json.load(open(source))
+    module = design["modules"]["tq_seq_miter"]
+    cells, nets = module["cells"], module["netnames"]
+    flops = flop_names(module)
+    regs = {reg.split("[")[0] for side, reg, _ in flops}
+    if set(nomatch) - regs:
+        return "nomatch names no register: %s" % " ".join(sorted(set(nomatch) - regs))
+
+    # pairs by name, each gate flop once and none that a nomatch name reaches
+    held = {id(cell) for (side, reg, _), cell in flops.items() if reg.split("[")[0] in nomatch}
+    pairs, seen, unmatched = [], set(), set()
+    for (side, reg, i), gate in sorted(flops.items(), key=lambda f: f[0]):
+        gold = flops.get(("u_gold", reg, i))
+        if side != "u_gate" or id(gate) in seen:
+            continue
+        if gold and id(gate) not in held and id(gold) not in held:
+            seen.add(id(gate))
+            pairs.append((gold, gate))
+        else:
+            unmatched.add(reg)
+    swap = {gate["connections"]["Q"][0]: gold["connections"]["Q"][0] for gold, gate in pairs}
+    for cell in cells.values():
+        for port, bits in cell["connections"].items():
+            if cell["port_directions"].get(port) == "input":
+                cell["connections"][port] = [swap.get(b, b) for b in bits]
+    for port in module["ports"].values():
+        if port["direction"] == "output":
+            port["bits"] = [swap.get(b, b) for b in port["bits"]]
+
+    # a check on the next values of every pair while the miter still compares
+    last = [max(b for bits in [n["bits"] for n in nets.values()] + [
+        p for c in cells.values() for p in c["connections"].values()]
+        for b in bits if isinstance(b, int))]
+
+    def add(kind, **inputs):
+        last[0] += 1
+        cells["spec_%d" % last[0]] = {
+            "hide_name": 1, "type": kind, "parameters": {}, "attributes": {},
+            "port_directions": dict({p: "input" for p in inputs}, Y="output"),
+            "connections": dict(inputs, Y=[last[0]])}
+        return last[0]
+
+    checks = [add("$_XOR_", A=gold["connections"]["D"], B=gate["connections"]["D"])
+              for gold, gate in pairs if gold["connections"]["D"] != gate["connections"]["D"]]
+    if not checks or "keep" not in nets or "broken" not in nets:
+        return "no register pairs to check"
+    differ = checks[0]
+    for check in checks[1:]:
+        differ = add("$_OR_", A=[differ], B=[check])
+    live = add("$_AND_", A=nets["keep"]["bits"], B=[add("$_NOT_", A=nets["broken"]["bits"])])
+    bad = add("$_OR_", A=module["ports"]["bad"]["bits"], B=[add("$_AND_", A=[live], B=[differ])])
+    nets["bad_outputs"] = {"hide_name": 0, "bits": module["ports"]["bad"]["bits"],
+                           "attributes": {}}
+    module["ports"]["bad"]["bits"] = nets["bad"]["bits"] = [bad]
+    json.dump(design, open(target, "w"))
+    with open(os.path.join(os.path.dirname(target), "pairs.txt"), "w") as handle:
+        handle.write("%d flop pairs, %d checked\nnot matched: %s\n" % (
+            len(pairs), len(checks), " ".join(sorted(unmatched))))
+    return None
+
+
 def seq_prove(row, folder, proof, seconds=600):
     source = os.path.join(os.path.dirname(folder), "source")
     top, files = proof["top"], rtl_files(row, folder)
@@ -218,11 +319,25 @@ def seq_prove(row, folder, proof, seconds=600):
     script += "read_verilog -sv miter.v %s\n" % (os.path.join(source, harness) if harness else "")
     script += "\n".join(("hierarchy -top tq_seq_miter", "proc", "flatten", "memory_map",
                          "opt_clean", "async2sync", "techmap", "opt -fast", "dffunmap",
-                         "opt_clean", "setundef -undriven -zero", "setundef -init -zero",
-                         "aigmap", "write_aiger -zinit miter.aig")) + "\n"
+                         "opt_clean", "setundef -undriven -zero", "setundef -init -zero")) + "\n"
+    nomatch = [n for n in proof["nomatch"].split() if n != "-"]
+    if nomatch:
+        script += "write_json miter.json\n"
+    else:
+        script += "aigmap\nwrite_aiger -zinit miter.aig\n"
     open(os.path.join(work, "miter.ys"), "w").write(script)
     if sh(["yosys", "-q", "miter.ys"], work, os.path.join(work, "miter.log")) != 0:
         return "error (miter build)"
+    if nomatch:
+        failed = speculate(os.path.join(work, "miter.json"), os.path.join(work, "spec.json"),
+                           nomatch)
+        if failed:
+            return "error (%s)" % failed
+        open(os.path.join(work, "spec.ys"), "w").write(
+            "read_json spec.json\nhierarchy -top tq_seq_miter\naigmap\n"
+            "write_aiger -zinit miter.aig\n")
+        if sh(["yosys", "-q", "spec.ys"], work, os.path.join(work, "spec.log")) != 0:
+            return "error (reduced miter build)"
     rc = sh(["yosys-abc", "-c", "read_aiger miter.aig; print_stats; dprove"], work,
             os.path.join(work, "dprove.log"), seconds)
     log = open(os.path.join(work, "dprove.log")).read()
