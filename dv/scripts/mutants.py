@@ -223,12 +223,17 @@ def seq_prove(row, folder, proof, seconds=600):
     open(os.path.join(work, "miter.ys"), "w").write(script)
     if sh(["yosys", "-q", "miter.ys"], work, os.path.join(work, "miter.log")) != 0:
         return "error (miter build)"
-    rc = sh(["yosys-abc", "-c", "read_aiger miter.aig; print_stats; dprove"], work,
-            os.path.join(work, "dprove.log"), seconds)
+    # PDR gets the proof's time less a minute for BMC and induction, in place of
+    # its own 60 s, because a proof that must pass a whole record of 56 beats
+    # takes it over 100 frames.
+    command = "read_aiger miter.aig; print_stats; dprove -T %d" % (seconds - 60)
+    rc = sh(["yosys-abc", "-c", command], work, os.path.join(work, "dprove.log"), seconds)
     log = open(os.path.join(work, "dprove.log")).read()
     if rc == 0 and "Networks are equivalent" in log:
         return "equivalent"
-    return "timeout (proof)" if rc == 124 else "survived"
+    if rc == 0 and "NOT EQUIVALENT" in log.upper():
+        return "survived"
+    return "timeout (proof)" if rc == 124 else "undecided (proof)"
 
 
 def mutate(row, out, clips, jobs=4, proof_only=False):
