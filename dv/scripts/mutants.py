@@ -103,6 +103,10 @@ def prove(row, folder, jobs=4):
     proof = proofs.get(row["id"])
     if not proof or proof["method"] == "waived":
         return "waived" if proof else "survived"
+    # A black box or cut that holds the mutated line would hide the fault from both copies
+    defined = re.findall(r"^module\s+(\w+)", open(os.path.join(folder, row["file"])).read(), re.M)
+    if set(defined) & set(proof["boxes"].split(",")):
+        return "error (the proof cuts out the mutated module)"
     if proof["method"] == "seq":
         return seq_prove(row, folder, proof)
     top, boxes, nomatch = proof["top"], proof["boxes"].split(","), proof["nomatch"].split()
@@ -143,11 +147,12 @@ def prove(row, folder, jobs=4):
 # because induction cannot merge the registers that depend on it and PDR
 # then has to learn every pair's equality on its own. A wrong guess makes
 # a check fail, so it can cost a proof but never give one.
-def side_script(side, base, files, top, boxes):
+def side_script(side, base, files, top, boxes, uncut=None):
     lines = ["read_slang -I %s/rtl/include %s --top %s %s" % (
         base, " ".join(os.path.join(base, f) for f in files), top,
         " ".join("--blackboxed-module " + box for box in boxes)),
         "hierarchy -top %s" % top, "proc", "flatten"]
+    lines += ["write_json %s" % uncut] if uncut else []
     lines += ["expose -evert -sep __ t:%s" % box for box in boxes]
     lines += ["select -clear", "rename %s tq_%s" % (top, side), "design -stash %s" % side]
     return "\n".join(lines) + "\n"
@@ -164,7 +169,7 @@ def ident(name):
     return name if re.fullmatch(r"[A-Za-z_]\w*", name) else "\\%s " % name
 
 
-def miter_text(top_ports, env_ports):
+def miter_text(top_ports, env_ports, uncut):
     width = lambda n: "[%d:0] " % (n - 1) if n > 1 else ""
     ins = [(n, w) for n, d, w in top_ports if d == "input"]
     outs = [(n, w) for n, d, w in top_ports if d == "output"]
@@ -195,10 +200,15 @@ def miter_text(top_ports, env_ports):
     text += "  wire keep = env_ok && (started || !rst_n);\n"
     text += "  always @(posedge clk) begin\n    started <= 1'b1;\n"
     text += "    broken  <= broken || !keep;\n  end\n"
-    text += "  wire differ = %s;\n" % " ||\n      ".join(
-        "(%s(%s != %s))" % ("%s && " % ident("mask_" + n) if n in masks else "",
-                            ident("gold_" + n), ident("gate_" + n)) for n, _ in outs)
-    text += "  assign bad = !broken && keep && rst_n && differ;\nendmodule\n"
+    # The inputs of a cut module are compared in reset too, because a RAM keeps
+    # what it is given then.
+    for group, names in (("differ", [n for n, _ in outs if n in uncut]),
+                         ("differ_box", [n for n, _ in outs if n not in uncut])):
+        text += "  wire %s = %s;\n" % (group, " ||\n      ".join(
+            ["(%s(%s != %s))" % ("%s && " % ident("mask_" + n) if n in masks else "",
+                                 ident("gold_" + n), ident("gate_" + n)) for n in names]
+            or ["1'b0"]))
+    text += "  assign bad = !broken && keep && (rst_n && differ || differ_box);\nendmodule\n"
     return text
 
 
@@ -300,7 +310,8 @@ def seq_prove(row, folder, proof, seconds=600):
     work = os.path.join(folder, "seq")
     os.makedirs(work, exist_ok=True)
     harness = proof["harness"] if proof["harness"] != "-" else None
-    script = side_script("gold", source, files, top, boxes) + "design -load gold\n"
+    script = side_script("gold", source, files, top, boxes, "%s/uncut.json" % work)
+    script += "design -load gold\n"
     script += "write_json %s/gold.json\n" % work
     if harness:
         script += "design -reset\nread_verilog -sv %s\nhierarchy -top tq_seq_env\nproc\n" % (
@@ -310,8 +321,9 @@ def seq_prove(row, folder, proof, seconds=600):
     if sh(["yosys", "-q", "ports.ys"], work, os.path.join(work, "ports.log")) != 0:
         return "error (miter ports)"
     env = ports(os.path.join(work, "env.json"), "tq_seq_env") if harness else []
+    uncut = {name for name, _, _ in ports(os.path.join(work, "uncut.json"), top)}
     open(os.path.join(work, "miter.v"), "w").write(
-        miter_text(ports(os.path.join(work, "gold.json"), "tq_gold"), env))
+        miter_text(ports(os.path.join(work, "gold.json"), "tq_gold"), env, uncut))
     script = side_script("gold", source, files, top, boxes)
     script += side_script("gate", folder, files, top, boxes)
     script += "design -copy-from gold -as tq_gold tq_gold\n"
