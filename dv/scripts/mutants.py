@@ -122,7 +122,7 @@ def prove(row, folder, jobs=4):
     open(os.path.join(folder, "proof.eqy"), "w").write(text)
     rc = sh(["eqy", "-f", "proof.eqy", "-d", "eqy", "-j", str(jobs)], folder, folder + "/eqy.log",
             1800)
-    return "equivalent" if rc == 0 else "survived"
+    return "equivalent" if rc == 0 else "timeout (proof)" if rc == 124 else "survived"
 
 
 # -----------------------------------------------------------------------------
