@@ -508,13 +508,13 @@ and 2. The top file ``tq_cabac.v`` holds only wiring and was not drawn. A row
 names the unit testbench that lists its file, or else a top-level test of
 ``dv/cabac/tests/regress.list`` (``cabac:NAME``).
 
-The run used ``make mutants MUTANT_UNITS=cabac_in,cabac_nbr,cabac_se,cabac_ae,cabac_nal,cabac_regs
-MUTANT_JOBS=3``. Table 9 gives the result of every row. m71 was taken from
-the first run, and its proof was run on that run's copy, because the proof
-alone took 20 minutes on four jobs (the context tables of
-``tq_cabac_ae_init`` form some 570 partitions). ``tq_cabac_ae_init.v`` has
-not changed since. The other 29 rows come from a later run on the RTL after the
-timing changes, which took 6 minutes.
+Every coder unit's rows run in ``make mutants`` and so in CI, beside the
+engine's. Each row names the one seed that kills it, or the first seed of
+its test where a proof settles it. Table 9 gives the result of every row in
+the last full run (Section 7.6 of the engine's verification document). Ten
+rows pass their tests and are proved equal to the design: m60 and m72 by
+eqy, and the other eight by the sequential miter of the engine's
+verification document, Section 7.7. No coder row is waived.
 
 Two bench changes came from the first run. The arithmetic coder's testbench
 had no watchdog in its driver, so m58 and m73 left it waiting without end. It now
@@ -526,53 +526,77 @@ slot was last released.
 
 Table 9. Mutant rows of the coder.
 
-==== ========== ======= ======================================= ==========
-Row  Unit       Kind    Test                                    Result
-==== ========== ======= ======================================= ==========
-m48  cabac_in   control unit:dv/cabac/unit/in/tb_cabac_in.f     survived
-m49  cabac_in   control unit:dv/cabac/unit/in/tb_cabac_in.f     killed
-m50  cabac_in   control unit:dv/cabac/unit/in/tb_cabac_in.f     killed
-m51  cabac_nbr  control cabac:rand_records                      survived
-m52  cabac_nbr  control cabac:rand_records                      killed
-m53  cabac_se   control unit:dv/cabac/unit/se/tb_cabac_se_res.f survived
-m54  cabac_se   control unit:dv/cabac/unit/se/tb_cabac_se_res.f killed
-m55  cabac_se   control unit:dv/cabac/unit/se/tb_cabac_se_res.f survived
-m56  cabac_ae   control unit:dv/cabac/unit/ae/tb_cabac_ae.f     survived
-m57  cabac_ae   control unit:dv/cabac/unit/ae/tb_cabac_ae.f     killed
-m58  cabac_ae   control unit:dv/cabac/unit/ae/tb_cabac_ae.f     killed
-m59  cabac_nal  control cabac:rand_records                      survived
-m60  cabac_nal  control cabac:rand_records                      equivalent
-m61  cabac_regs control cabac:rand_records                      survived
-m62  cabac_regs control cabac:regs                              killed
-m63  cabac_in   data    unit:dv/cabac/unit/in/tb_cabac_in.f     killed
-m64  cabac_in   data    unit:dv/cabac/unit/in/tb_cabac_in.f     killed
-m65  cabac_nbr  data    cabac:rand_records                      killed
-m66  cabac_nbr  data    cabac:rand_records                      killed
-m67  cabac_se   data    unit:dv/cabac/unit/se/tb_cabac_se.f     killed
-m68  cabac_se   data    unit:dv/cabac/unit/se/tb_cabac_se.f     killed
-m69  cabac_se   data    unit:dv/cabac/unit/se/tb_cabac_se.f     killed
-m70  cabac_se   data    unit:dv/cabac/unit/se/tb_cabac_se.f     killed
-m71  cabac_ae   data    unit:dv/cabac/unit/ae/tb_cabac_ae.f     equivalent
-m72  cabac_ae   data    unit:dv/cabac/unit/ae/tb_cabac_ae.f     equivalent
-m73  cabac_ae   data    unit:dv/cabac/unit/ae/tb_cabac_ae.f     killed
-m74  cabac_nal  data    cabac:rand_records                      killed
-m75  cabac_nal  data    cabac:rand_records                      killed
-m76  cabac_regs data    cabac:regs                              killed
-m77  cabac_regs data    cabac:abort_wait                        killed
-==== ========== ======= ======================================= ==========
+==== ========== ======= ========================================== ==========
+Row  Unit       Kind    Test                                       Result
+==== ========== ======= ========================================== ==========
+m48  cabac_in   control unit:dv/cabac/unit/in/tb_cabac_in.f:1      equivalent
+m49  cabac_in   control unit:dv/cabac/unit/in/tb_cabac_in.f:1      killed
+m50  cabac_in   control unit:dv/cabac/unit/in/tb_cabac_in.f:1      killed
+m51  cabac_nbr  control cabac:rand_records:1                       equivalent
+m52  cabac_nbr  control cabac:rand_records:3                       killed
+m53  cabac_se   control unit:dv/cabac/unit/se/tb_cabac_se_res.f:1  equivalent
+m54  cabac_se   control unit:dv/cabac/unit/se/tb_cabac_se_res.f:1  killed
+m55  cabac_se   control unit:dv/cabac/unit/se/tb_cabac_se_res.f:1  equivalent
+m56  cabac_ae   control unit:dv/cabac/unit/ae/tb_cabac_ae.f:1      equivalent
+m57  cabac_ae   control unit:dv/cabac/unit/ae/tb_cabac_ae.f:1      killed
+m58  cabac_ae   control unit:dv/cabac/unit/ae/tb_cabac_ae.f:1      killed
+m59  cabac_nal  control cabac:rand_records:1                       equivalent
+m60  cabac_nal  control cabac:rand_records:1                       equivalent
+m61  cabac_regs control cabac:rand_records:1                       equivalent
+m62  cabac_regs control cabac:regs:1                               killed
+m63  cabac_in   data    unit:dv/cabac/unit/in/tb_cabac_in.f:1      killed
+m64  cabac_in   data    unit:dv/cabac/unit/in/tb_cabac_in.f:1      killed
+m65  cabac_nbr  data    cabac:rand_records:1                       killed
+m66  cabac_nbr  data    cabac:rand_records:1                       killed
+m67  cabac_se   data    unit:dv/cabac/unit/se/tb_cabac_se.f:1      killed
+m68  cabac_se   data    unit:dv/cabac/unit/se/tb_cabac_se.f:1      killed
+m69  cabac_se   data    unit:dv/cabac/unit/se/tb_cabac_se.f:1      killed
+m70  cabac_se   data    unit:dv/cabac/unit/se/tb_cabac_se.f:1      killed
+m71  cabac_ae   data    unit:dv/cabac/unit/ae/tb_cabac_ae.f:1      equivalent
+m72  cabac_ae   data    unit:dv/cabac/unit/ae/tb_cabac_ae.f:1      equivalent
+m73  cabac_ae   data    unit:dv/cabac/unit/ae/tb_cabac_ae.f:1      killed
+m74  cabac_nal  data    cabac:rand_records:1                       killed
+m75  cabac_nal  data    cabac:rand_records:1                       killed
+m76  cabac_regs data    cabac:regs:1                               killed
+m77  cabac_regs data    cabac:abort_wait:1                         killed
+==== ========== ======= ========================================== ==========
 
-The seven survivors are six reset values and one late write. Each reset
-value is loaded before any output can depend on it, and m51 writes a top
-entry into its slot register one cycle late, long before the slot is coded.
-No test can kill them, but eqy proves only combinational equivalence between
-matched registers, so it cannot prove them, and the table's two waivers are
-already taken. Their units therefore stay in ``dv/mutants/waiting.tsv``, each
-with its reason, and ``make mutants`` leaves the coder's rows out until a
-sequential proof settles them. A trial SymbiYosys miter of the two copies
-of ``tq_cabac_ae_range`` from reset (abc pdr, registers without reset started
-at zero in both) gave a difference for m56 only where bins arrive before any
-SLICE token, which the sequencer never sends. Such a proof therefore needs
-the token order as an assumption. The same miter proved m59 equal at the
-ports of ``tq_cabac_nal_out`` in seconds, and did not close m53 and m55 of
-``tq_cabac_se_res`` within five and seven minutes. These trials are not in
-the flow, so they settle no row.
+Table 10 gives the proof of each row that passes its test. Seven of them
+change a reset value that is loaded before any output can depend on it, or
+write a top entry into its slot register a cycle late, long before the slot
+is coded. eqy compares the next state of matched registers, which differs
+under reset, so it cannot prove these, and m71, which it can prove, took 12
+to 28 minutes in eqy against under two in the miter. The times are those of
+ABC in the last full run, with six rows at once on eight cores.
+
+Table 10. Proofs of the coder's rows.
+
+==== ================= ================================== ================== ======
+Row  Top               Cut out                            Input rules        ABC
+==== ================= ================================== ================== ======
+m48  tq_cabac_in       tq_ram_sp, tq_cabac_in_slots,      none               204 s
+                       tq_cabac_in_buf
+m51  tq_cabac_nbr      tq_ram_sp                          slot taken before  68 s
+                                                          its MB, start
+                                                          spacing, RAM read
+                                                          hold
+m53  tq_cabac_se_res   none                               none               39 s
+m55  tq_cabac_se_res   none (cur_lastidx_q unpaired)      none               25 s
+m56  tq_cabac_ae       tq_cabac_ae_init, tq_cabac_ae_ctx, SLICE before the   62 s
+                       tq_cabac_ae_out                    first bin
+m59  tq_cabac_nal_out  none                               none               1 s
+m60  tq_cabac_nal_out  eqy                                none               eqy
+m61  tq_cabac_regs     tq_cabac_regs_queue                none               1 s
+m71  tq_cabac_ae_init  none                               none               4 s
+m72  tq_cabac_ae_range eqy                                none               eqy
+==== ================= ================================== ================== ======
+
+The input rules of m51 and m56 are in ``dv/mutants/harness/``, each citing
+the section that states it: the coder's microarchitecture, Sections 4, 5 and
+9, and the engine's microarchitecture, Section 5, for the read hold of
+``tq_ram_sp``. Each proof was also run on a row of its unit that a test
+kills, or on a fault planted in a copy where no such row lies inside its
+scope, and reported a difference there. m77 cannot serve for m61, because
+its line lies inside the cut-out queue. Cutting out a module hides a fault
+inside it from both copies, so ``make mutants`` refuses a proof that cuts out
+the module of its row's file.

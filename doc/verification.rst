@@ -951,7 +951,8 @@ or whose run crashes or reaches the wall-clock limit, is not killed.
 comma-separated list of units (``all`` by default), and ``MUTANT_JOBS`` sets
 how many rows run at once. A unit listed in ``dv/mutants/waiting.tsv`` is left
 out of ``all`` with the reason printed, until the change in which its own
-tests first pass removes it from that list. The run copies ``rtl/`` and
+tests first pass removes it from that list. No unit is listed, so the run
+takes every row of the engine and the coder. The run copies ``rtl/`` and
 ``dv/`` once, checks that each row's test passes on that unchanged copy, and
 takes every row through these steps in its own copy. The rows with an
 equivalence proof in ``dv/mutants/proofs.tsv`` start first, because a proof
@@ -973,14 +974,17 @@ the rows. A row counts only once its test has passed on the unchanged copy.
    engine row names the shortest run that killed it in the run with every
    seed, and a row that survived names the shortest run of its test.
 4. A row that survives is looked up in ``dv/mutants/proofs.tsv``. There it is
-   either proved equal to the design by eqy, for the named module with the
-   named black boxes and unmatched signals, or waived for the reason given.
-   The proof reads the files of ``rtl/tq_cabac.f`` for a row in
-   ``rtl/cabac/`` and those of ``rtl/tq_top.f`` otherwise, and runs on
-   ``MUTANT_JOBS`` jobs, and on at least four.
+   proved equal to the design, by eqy for the named module with the named
+   black boxes and unmatched signals or by the sequential miter of Section
+   7.7, or waived for the reason given. The proof reads the files of
+   ``rtl/tq_cabac.f`` for a row in ``rtl/cabac/`` and those of
+   ``rtl/tq_top.f`` otherwise. A proof whose black boxes include the module
+   of the row's file is refused, because it would hide the fault from both
+   copies.
 
 Table 6 gives the results that a row can end with. The run passes when every
-row is killed or equivalent, or waived, with no more than two waived.
+row is killed or equivalent, or waived, with no more than two waived in each
+block (the engine and the coder).
 ``build/mut/results.tsv`` holds the result of every row.
 
 Table 6. Mutant results.
@@ -990,12 +994,14 @@ Result          Meaning
 =============== ===============================================================
 killed          the test failed
 survived        the test passed, and no proof or waiver settles the row
-equivalent      the test passed, and eqy proved the copy equal to the design
+equivalent      the test passed, and a proof showed the copy equal to the design
 waived          the test passed, and the row stands unkilled for its reason
 no-build        the copy did not compile
 line gone       the old text is not on the named line
-timeout         the wall-clock limit ended the run
-error           the run crashed or gave no result
+timeout         the wall-clock limit ended the run or the proof
+undecided       the prover stopped without an answer
+error           the run crashed or gave no result, or the proof could not be
+                built
 =============== ===============================================================
 
 7.2 Drawing rows
@@ -1080,6 +1086,52 @@ checker of the buffer compares the flag with the packet heads seen at its port,
 and that assertion kills the row. The rows whose text moved within its file
 were renumbered.
 
+A row whose line is gone may still have its logic in the design, on a line
+that now does the same job, and a survivor that left that way was never
+settled. Two such rows came back with their original faults, under their
+own numbers. m22 set the reset value of the fetch index ``index_q`` of the
+working-set fetch to 1. The four-lane fetch kept that register, and its reset
+branch now holds ``index_q <= {INDEX_W{1'b0}}`` (line 364), so m22 returned
+there with the reset value 1. m45 widened the sign extension of the level in
+the old dequantizer, which the assignment truncated back, and eqy had proved
+it equal. The dequantizer in two-bit digits now handles the sign in one row
+of its carry-save tree, whose zero padding has the same replication count
+``WIDTH - TQ_LS_BITS`` (line 144), so m45 returned there as
+``WIDTH + TQ_LS_BITS``. On that line the widened padding pushes the sign row
+out of the word, and ``tb_tqr`` kills it.
+
+Table 8 gives every row that has left the table. No fault has been
+rewritten under its own number, apart from m22 and m45 on their new lines.
+The rows drawn later (m31 to m34, m41 to m47, m78 to m83) were drawn in place
+of those that left, with the kinds and units given above. m03, m05, m19 and
+m21 have no recorded result, because their text was gone before the first
+run that names them. The text of m03 (``if (drop_now) begin``) now stands on
+three lines of ``tq_cost_ctrl.v``, so it names no single line.
+
+Table 8. Rows that left the table.
+
+==== ============================================ ============ ===============
+Row  Logic of the line                            Last result  Now
+==== ============================================ ============ ===============
+m01  last block of the I4 chain issue             killed       split in two
+m03  drop of an MB in the cost unit               none         three lines
+m05  last group of the inter fetch                none         gone
+m08  store decode of the I4 predictor             killed       gone
+m19  candidate group count bound                  none         gone
+m21  group position order                         none         gone
+m22  reset value of the fetch index               waived       back, line 364
+m24  position class of a level scale              killed       gone
+m25  APB ready gate at reset                      killed       gone
+m26  candidate ready gate at reset                killed       gone
+m27  source ready gate at reset                   killed       gone
+m29  qdiv case of the old stage-7 range check     killed       gone
+m30  chroma select of the DC path                 killed       gone
+m42  write pointer of the input buffer            killed       gone
+m43  write select of the input buffer             killed       gone
+m44  read pointer of the input buffer             killed       gone
+m45  sign of the level in the dequantizer         equivalent   back, line 144
+==== ============================================ ============ ===============
+
 7.4 Output formatter rows
 -------------------------
 
@@ -1094,14 +1146,17 @@ completing edge was raised at that same edge, which the Abort section of the
 interface specification does not order against the completion, so the test
 counts it as started. ``abort_out`` kills m13 and m15.
 
-m14 moves the hold point of the marker queue from eight markers to nine. The
-specification says only that a descriptor waits while abort markers are held
-back, and gives no count, so no test can check the hold point against it,
-and the row is waived. m46 changes the reset value of ``bank_q`` in the
-working-set fetch, which every launch loads before the bank scalars it
-selects are sampled. eqy compares the next state of matched registers, which
-differs under reset, so it cannot prove this sequential equivalence, and the
-row is waived as well.
+m14 moves the hold point of the marker queue from eight markers to nine, so
+behind held outputs a waiting descriptor is taken one marker earlier
+(``abort_burst`` seed 1 starts nine of its twelve pictures a round instead
+of eight, and queues up to nine markers). Marker order and contents do not
+change, and a marker still goes ahead of every MB accepted after its abort.
+The interface says only that a descriptor can wait while abort markers are
+queued, and gives no count, so no test can check the hold point against it,
+and the row is waived. The miter of Section 7.7 on tq_out differs only on
+``out_mk_hold`` and finds the two equal with that port masked, which no
+document allows. Only ``abort_burst`` reaches the hold point; ``rand_probe``
+and ``abort_tail`` queue at most two markers.
 
 7.5 Pruned-policy rows
 ----------------------
@@ -1109,11 +1164,11 @@ row is waived as well.
 m35 to m40 were drawn over the three files that the pruned policy added, one
 control row and one data row in each. Every row names the unit testbench of
 its file, the cheapest test that runs the line, and every row was killed by
-that testbench on its first run, so no test was added. Table 8 gives each
+that testbench on its first run, so no test was added. Table 9 gives each
 fault and the first check that failed. m41 (Section 7.3) is included as
 well.
 
-Table 8. Pruned-policy rows.
+Table 9. Pruned-policy rows.
 
 ==== ============== ====== ============================== ==========================================
 Row  File           Line   Fault                          First failing check
@@ -1146,11 +1201,11 @@ were not checked by hand.
 ``make mutants`` in the CI entry point, with eight jobs on an 8-core machine
 shared with layout runs, ran all 36 rows of the current table. It killed 32
 rows, proved 2 equivalent (m02 and m23) and left 2 waived (m14 and m46), with
-no survivor, no build error and no line gone. Table 9 gives every row, with
+no survivor, no build error and no line gone. Table 10 gives every row, with
 the tests of that run without their seeds, which ``dv/mutants/mutants.tsv``
 gives. A row without a seed ran every seed of its test.
 
-Table 9. Mutant results of the last run.
+Table 10. Mutant results of the last run.
 
 ==== ===== ======= ================================ ==========
 Row  Unit  Kind    Test                             Result
@@ -1193,6 +1248,42 @@ m82  tqr   data    unit:dv/unit/tqr/tb_tqr.f        killed
 m83  ipred control unit:dv/unit/ipred/tb_ipred.f    killed
 ==== ===== ======= ================================ ==========
 
+7.7 Sequential proofs
+---------------------
+
+Most rows that pass their tests change a reset value that is loaded before
+it is read, or write a register a cycle late with the value it gets anyway.
+eqy cannot prove these. It compares the next state of matched registers,
+which differs under reset, and its sequential strategies start the state of
+a partition free rather than from reset. mcy draws its own faults on the
+netlist and cannot take the table's source-level rows. Method ``seq`` of
+``dv/mutants/proofs.tsv`` therefore builds a miter of the two copies in
+Yosys and proves it with ABC's ``dprove`` (register correspondence,
+induction and PDR), with a limit of ten minutes.
+
+Each copy of the named top module is flattened. A module named in the boxes
+column is cut out of both copies: its outputs become inputs that both copies
+share, and its inputs become outputs that are compared in every cycle,
+including reset, so that a RAM that receives the same requests in both
+copies returns the same words. Every register starts at zero in both copies,
+reset is asserted in the first cycle and is free after it, constants ``x``
+read as zero, and every output of the top is compared in every cycle outside
+reset. A harness in ``dv/mutants/harness/`` may add input rules (``env_ok``,
+after whose first low cycle nothing is compared) and output masks
+(``mask_PORT``). Each rule cites the document section that states it, and
+only m51 and m56 have one. Where the nomatch column names registers, every
+other register of the mutated copy is read from its namesake in the design,
+and the miter checks in every compared cycle that the next values of each
+such pair agree. A wrong pairing makes a check fail, so it can cost a proof
+but never give one. m55 needs this, because induction cannot merge registers
+that depend on a value that may differ only in states where it is unread.
+
+The proof holds only from the start it is given. Registers without reset
+start at zero in both copies rather than at any equal value, and a fault
+inside a cut-out module is not seen. Every proof was also run on a killed
+row of its unit, or on a fault planted in a copy where no such row lies in
+its scope, and reported a difference there.
+
 8 Formal proofs
 ===============
 
@@ -1205,11 +1296,11 @@ contents. The same checkers are bound into the top-level testbench, so every
 property also runs as a concurrent assertion in the simulator and in
 Verilator.
 
-Table 9 lists the proofs. Every property is proved without a depth bound.
+Table 11 lists the proofs. Every property is proved without a depth bound.
 ``make formal`` runs the proofs and the reachability checks two at a time,
 and it fails on any result other than a pass, an undecided proof included.
 
-Table 9. Formal proofs.
+Table 11. Formal proofs.
 
 ============ ================================================== ============= =======
 Proof        Properties                                         Engine        Time
@@ -1246,10 +1337,10 @@ assumed, and the simulator checks them as well. The bind of this checker names
 the state of the two-beat output buffers (the order of their entries and the
 TLAST of the second beat), so it must follow a change of those buffers.
 
-Table 10 gives what each harness assumes of the neighbouring units. Each
+Table 12 gives what each harness assumes of the neighbouring units. Each
 assumption is asserted in simulation by the checker named.
 
-Table 10. Harness assumptions.
+Table 12. Harness assumptions.
 
 ============ ===================================================== ==================
 Harness      Assumption                                            Asserted by
@@ -1279,7 +1370,7 @@ name different pictures, and that no third abort follows them.
 
 Each harness also has a cover task that reaches its queue full, back-to-back
 hand-offs and aborts, releases and markers (depths 12 to 70 cycles), which shows that
-the assumptions leave the cases of interest open. The times in Table 9 are
+the assumptions leave the cases of interest open. The times in Table 11 are
 those of the last ``make formal`` run, on the RTL that includes the pruned
 policy, which took 76 seconds in all with two jobs on a machine loaded by
 other work.
@@ -1306,11 +1397,11 @@ stamp and options it ran with, and ``make coverage`` takes such a run and its
 data as they are instead of running it again. Every other run, and every run
 after a change of any of those files, runs anew.
 
-Table 11 gives the figures of the last run, in the CI entry point on a clean
+Table 13 gives the figures of the last run, in the CI entry point on a clean
 clone, after ``make test`` had made the build and the runs of
 ``dv/tests/regress_vl.list``.
 
-Table 11. Coverage of ``rtl/core``.
+Table 13. Coverage of ``rtl/core``.
 
 ================ ======== ========================= ==================
 Figure           Target   Measured                  Run
@@ -1330,9 +1421,9 @@ of an aborted MB) and ``tq_out`` (4, the stage-3 drop of an aborted MB, which
 the formatter's cover task reaches). The simulator's regression is not
 measured, because the simulator counts no line or branch coverage.
 
-Table 12 lists the exclusions (``dv/coverage/exclusions.vlt``).
+Table 14 lists the exclusions (``dv/coverage/exclusions.vlt``).
 
-Table 12. Coverage exclusions.
+Table 14. Coverage exclusions.
 
 ========================== =============================================
 Points                     Reason

@@ -133,7 +133,7 @@ def prove(row, folder, jobs=4):
 # become outputs that are compared, so that equal inputs of the box stand for
 # equal outputs. Every register starts at zero in both copies, reset is low in
 # the first cycle and free after it, and every output is compared in every
-# cycle outside reset. A harness (dv/mutants/harness/) may name env_ok, the
+# cycle outside reset (the inputs of a cut module in reset too). A harness (dv/mutants/harness/) may name env_ok, the
 # rule that the inputs of a cycle keep, and mask_PORT, the cycles in which
 # output PORT is compared; it reads the inputs by name and each copy's outputs
 # as gold_PORT and gate_PORT. Once env_ok has been low, nothing is compared.
