@@ -567,28 +567,28 @@ write a top entry into its slot register a cycle late, long before the slot
 is coded. eqy compares the next state of matched registers, which differs
 under reset, so it cannot prove these, and m71, which it can prove, took 12
 to 28 minutes in eqy against under two in the miter. The times are those of
-ABC in the last full run, with six rows at once on eight cores.
+ABC in the last full run (``make mutants MUTANT_JOBS=6`` on eight cores).
 
 Table 10. Proofs of the coder's rows.
 
 ==== ================= ================================== ================== ======
 Row  Top               Cut out                            Input rules        ABC
 ==== ================= ================================== ================== ======
-m48  tq_cabac_in       tq_ram_sp, tq_cabac_in_slots,      none               204 s
+m48  tq_cabac_in       tq_ram_sp, tq_cabac_in_slots,      none               223 s
                        tq_cabac_in_buf
-m51  tq_cabac_nbr      tq_ram_sp                          slot taken before  68 s
+m51  tq_cabac_nbr      tq_ram_sp                          slot taken before  74 s
                                                           its MB, start
                                                           spacing, RAM read
                                                           hold
-m53  tq_cabac_se_res   none                               none               39 s
-m55  tq_cabac_se_res   none (cur_lastidx_q unpaired)      none               25 s
-m56  tq_cabac_ae       tq_cabac_ae_init, tq_cabac_ae_ctx, SLICE before the   62 s
+m53  tq_cabac_se_res   none                               none               35 s
+m55  tq_cabac_se_res   none (cur_lastidx_q unpaired)      none               32 s
+m56  tq_cabac_ae       tq_cabac_ae_init, tq_cabac_ae_ctx, SLICE before the   136 s
                        tq_cabac_ae_out                    first bin
-m59  tq_cabac_nal_out  none                               none               1 s
-m60  tq_cabac_nal_out  eqy                                none               eqy
-m61  tq_cabac_regs     tq_cabac_regs_queue                none               1 s
-m71  tq_cabac_ae_init  none                               none               4 s
-m72  tq_cabac_ae_range eqy                                none               eqy
+m59  tq_cabac_nal_out  none                               none               <1 s
+m60  tq_cabac_nal_out  none                               none               eqy
+m61  tq_cabac_regs     tq_cabac_regs_queue                none               2 s
+m71  tq_cabac_ae_init  none                               none               3 s
+m72  tq_cabac_ae_range none                               none               eqy
 ==== ================= ================================== ================== ======
 
 The input rules of m51 and m56 are in ``dv/mutants/harness/``, each citing

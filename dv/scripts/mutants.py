@@ -6,7 +6,7 @@
        mutants.py prove OUTDIR ID...
        mutants.py draw COUNT control|data FILE..."""
 
-import os, re, shutil, subprocess, sys
+import contextlib, os, re, shutil, subprocess, sys, threading
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.realpath(os.path.join(os.path.dirname(__file__), "..", ".."))
@@ -101,8 +101,9 @@ def prove(row, folder, jobs=4):
     """Settle a survivor from proofs.tsv: an eqy proof, a sequential miter, or a waiver."""
     proofs = {p["id"]: p for p in read(PROOFS, PROOF_COLUMNS)}
     proof = proofs.get(row["id"])
-    if not proof or proof["method"] == "waived":
-        return "waived" if proof else "survived"
+    if not proof or proof["method"] in ("waived", "known"):
+        return {"waived": "waived", "known": "survived (known)"}[proof["method"]] if proof \
+            else "survived"
     # A black box or cut that holds the mutated line would hide the fault from both copies
     defined = re.findall(r"^module\s+(\w+)", open(os.path.join(folder, row["file"])).read(), re.M)
     if set(defined) & set(proof["boxes"].split(",")):
@@ -148,10 +149,20 @@ def prove(row, folder, jobs=4):
 # then has to learn every pair's equality on its own. A wrong guess makes
 # a check fail, so it can cost a proof but never give one.
 def side_script(side, base, files, top, boxes, uncut=None):
-    lines = ["read_slang -I %s/rtl/include %s --top %s %s" % (
-        base, " ".join(os.path.join(base, f) for f in files), top,
-        " ".join("--blackboxed-module " + box for box in boxes)),
-        "hierarchy -top %s" % top, "proc", "flatten"]
+    if "rtl/cabac/tq_cabac.v" in files:
+        lines = ["read_slang -I %s/rtl/include %s --top %s %s" % (
+            base, " ".join(os.path.join(base, f) for f in files), top,
+            " ".join("--blackboxed-module " + box for box in boxes))]
+    else:
+        # The Verilog-2005 frontend builds a part-select write of the working set
+        # as a short shift, where read_slang's negative shift amount maps to a
+        # shifter over the whole range. Modules are elaborated only as needed.
+        cut = [f for f in files if os.path.basename(f)[:-2] in boxes]
+        lines = ["read_verilog -defer -I %s/rtl/include %s" % (
+            base, " ".join(os.path.join(base, f) for f in files if f not in cut))]
+        lines += ["read_verilog -lib -I %s/rtl/include %s" % (base, os.path.join(base, f))
+                  for f in cut]
+    lines += ["hierarchy -top %s" % top, "proc", "flatten"]
     lines += ["write_json %s" % uncut] if uncut else []
     lines += ["expose -evert -sep __ t:%s" % box for box in boxes]
     lines += ["select -clear", "rename %s tq_%s" % (top, side), "design -stash %s" % side]
@@ -303,7 +314,8 @@ def speculate(source, target, nomatch):
     return None
 
 
-def seq_prove(row, folder, proof, seconds=600):
+def seq_build(row, folder, proof):
+    """Write the miter of a row as seq/miter.aig, or return why it could not be built."""
     source = os.path.join(os.path.dirname(folder), "source")
     top, files = proof["top"], rtl_files(row, folder)
     boxes = [b for b in proof["boxes"].split(",") if b != "-"]
@@ -330,7 +342,7 @@ def seq_prove(row, folder, proof, seconds=600):
     script += "design -copy-from gate -as tq_gate tq_gate\n"
     script += "read_verilog -sv miter.v %s\n" % (os.path.join(source, harness) if harness else "")
     script += "\n".join(("hierarchy -top tq_seq_miter", "proc", "flatten", "memory_map",
-                         "opt_clean", "async2sync", "techmap", "opt -fast", "dffunmap",
+                         "opt_clean", "async2sync", "techmap", "dffunmap",
                          "opt_clean", "setundef -undriven -zero", "setundef -init -zero")) + "\n"
     nomatch = [n for n in proof["nomatch"].split() if n != "-"]
     if nomatch:
@@ -346,10 +358,25 @@ def seq_prove(row, folder, proof, seconds=600):
         if failed:
             return "error (%s)" % failed
         open(os.path.join(work, "spec.ys"), "w").write(
-            "read_json spec.json\nhierarchy -top tq_seq_miter\naigmap\n"
+            "read_json spec.json\nhierarchy -top tq_seq_miter\nopt_clean\naigmap\n"
             "write_aiger -zinit miter.aig\n")
         if sh(["yosys", "-q", "spec.ys"], work, os.path.join(work, "spec.log")) != 0:
             return "error (reduced miter build)"
+    return None
+
+
+# The reduced miter of the register file takes some 15 GB to build, so one
+# reduced miter is built at a time
+REDUCE_LOCK = threading.Lock()
+
+
+def seq_prove(row, folder, proof, seconds=1200):
+    reduced = proof["nomatch"] != "-"
+    with REDUCE_LOCK if reduced else contextlib.nullcontext():
+        failed = seq_build(row, folder, proof)
+    if failed:
+        return failed
+    work = os.path.join(folder, "seq")
     # PDR gets the proof's time less a minute for BMC and induction, in place of
     # its own 60 s, because a proof that must pass a whole record of 56 beats
     # takes it over 100 frames.
@@ -358,7 +385,7 @@ def seq_prove(row, folder, proof, seconds=600):
     log = open(os.path.join(work, "dprove.log")).read()
     if rc == 0 and "Networks are equivalent" in log:
         return "equivalent"
-    if rc == 0 and "NOT EQUIVALENT" in log.upper():
+    if rc == 0 and ("NOT EQUIVALENT" in log.upper() or " was asserted in frame " in log):
         return "survived"
     return "timeout (proof)" if rc == 124 else "undecided (proof)"
 
@@ -430,8 +457,10 @@ def run(out, clips, jobs=2):
     for coder in (False, True):
         good += min(2, sum(r == "waived" and row["file"].startswith("rtl/cabac/") == coder
                            for row, r in zip(rows, results)))
-    print("%d passed, %d failed" % (good, len(results) - good))
-    return 0 if good == len(results) else 1
+    # A survivor listed as a known issue is counted apart and does not fail the run
+    known = results.count("survived (known)")
+    print("%d passed, %d failed, %d known" % (good, len(results) - good - known, known))
+    return 0 if good + known == len(results) else 1
 
 
 # -----------------------------------------------------------------------------

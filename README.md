@@ -135,7 +135,7 @@ review are in `doc/cabac_interface.rst`, `doc/cabac_algorithm.rst`,
 | `make ratio` | pruned-policy against full-policy total cost, on the tuning clips and on held-out clips |
 | `make ratio-model` | the same totals from the model alone, for choosing thresholds |
 | `make switch` | the switch test, over 200 switches, and its bubbles per switch |
-| `make mutants` | every row of `dv/mutants/mutants.tsv` whose unit is not listed in `dv/mutants/waiting.tsv`, each deliberate test bug on its own copy of the RTL |
+| `make mutants` | every row of `dv/mutants/mutants.tsv` (engine and coder), each deliberate test bug on its own copy of the RTL, with the proofs of `dv/mutants/proofs.tsv` for rows that pass their tests |
 | `make formal` | the SymbiYosys proofs of `dv/formal` and `dv/cabac/formal` |
 | `make coverage` | line and branch coverage of `rtl/core` and `rtl/cabac` from the Verilator runs, and the test plan's cover points |
 | `make synth`, `make cabac-synth` | one block through synthesis for ASAP7 at 533 MHz, with the RAM macros and a table per unit |
@@ -178,7 +178,7 @@ the current RTL.
 | Cells and area, whole design | none | 676,076 cells (180,272 flops), 119,424 um2 with 24 one-port macros | `make synth` |
 | Formal proofs | proved | 5 proofs unbounded, 5 cover tasks reached | `make formal` |
 | Line and branch coverage of `rtl/core` | 90% | 99.0% lines (4,200 of 4,241), 96.7% branches (2,194 of 2,269), 41 of 41 test-plan cover points | `make coverage` |
-| Deliberate test bugs of the engine | every row killed or proved equivalent, at most 2 waived | 36 rows: 32 killed, 2 proved equivalent (m02, m23), 2 waived (m14, m46) | `make mutants` |
+| Deliberate test bugs of the engine | every row killed or proved equivalent, at most 2 waived | 38 rows: 33 killed, 2 proved equivalent (m02, m23), 2 waived (m14, m46), 1 survives (m22, Known issues) | `make mutants` |
 
 Table 2 gives cells, flops and area per unit from the whole-design synthesis
 (`make synth`). Logic is optimized across module borders before it is
@@ -243,7 +243,7 @@ Table 4 gives the coder's figures.
 | Cells and area | none | 55,567 cells (15,471 flops), 12,237 um2 with 8 one-port macros | `make cabac-synth` |
 | Formal proofs | proved | 3 bounded proofs (depths 40, 72 and 14 cycles), 3 cover tasks reached | `make formal` |
 | Line and branch coverage of `rtl/cabac` | 90% | 92.5% lines (2,366 of 2,558), 92.8% branches (884 of 953) | `make coverage` |
-| Deliberate test bugs of the coder | every row killed or proved equivalent | 30 rows: 20 killed, 3 proved equivalent (m60, m71, m72), 7 survive (Known issues) | `make mutants MUTANT_UNITS=cabac_in,...` |
+| Deliberate test bugs of the coder | every row killed or proved equivalent, at most 2 waived | 30 rows: 20 killed, 10 proved equivalent (m60 and m72 by eqy; m48, m51, m53, m55, m56, m59, m61 and m71 by the sequential miter, Known issues), none waived | `make mutants` |
 
 Table 5 gives cells, flops and area per unit of the coder (`make
 cabac-synth`).
@@ -264,12 +264,13 @@ cabac-synth`).
 | Margin of the whole-design clock | `make synth` meets 1.876 ns with 29 ps in synthesis's layout estimate on the current RTL, but some paths still exceed the period before repair (worst -321 ps, the chroma prediction select of tq_ipred; total -33.7 ns). Synthesis relaxes the whole clock around such paths and then builds adders and selects more slowly elsewhere, so the estimate of nearly equal RTL states varied from -51 to +96 ps, and the worst paths before repair moved between the chroma select of tq_ipred, the inverse transform of tq_tqr and the inter cost into the MB decision. |
 | Held-out cost ratio | The pruned policy gives 1.0318 of the full policy's cost on six held-out clips, over the 1.03 target (`make ratio`, which fails on it). The recommended thresholds were chosen on the six tuning clips (1.0290) and are not changed to fit the held-out set. With the neighbor-mode exit on, no setting came within 3% on the tuning clips. |
 | Coder cycles after skipped MBs | In P pictures an MB with many bins that follows skipped MBs takes its bins plus 56 cycles, up to 40 cycles over the target, because the coder takes a record only after its beat 55 and the skipped MBs leave no record waiting (6 of 720 MBs in `make cabac-perf`; its cycle-target result, `cabac_perf_target`, is listed in `dv/tests/known_fail.list`). Coding an MB while its record streams in would remove it. The initialization hold and the zero-word spill buffer removed the other two causes. |
-| Coder mutants not in CI | Seven of the coder's 30 rows survive their tests: six change a reset value that is loaded before any output uses it (m48, m53, m55, m56, m59, m61) and one writes a top-row entry into its slot register a cycle later (m51). The equivalence checker compares logic between matched registers and cannot prove them, and the table's two waivers are used. Every coder unit therefore stays in `dv/mutants/waiting.tsv`, and `make mutants` in CI runs the engine's rows only. |
+| Sequential mutant proofs | The requirements name eqy or mcy for proving a surviving mutant equivalent. eqy compares the next state of matched registers and cannot prove a reset value that is loaded before it is read, and mcy draws its own netlist faults and cannot take the table's rows, so eight coder rows are proved by a miter of the two copies in Yosys, closed by ABC (`dv/scripts/mutants.py`; verification chapter, Section 7.7). Its registers without reset start at zero in both copies rather than at any equal value, and a cut-out module is trusted to answer equal requests alike. The proofs of m51 and m56 rest on input rules stated in the coder's microarchitecture and on the read hold of the RAM wrapper. |
+| Engine mutant m22 survives | m22 (the reset value of the fetch index of the working set, brought back to the table on its current line) passes its test and no test can kill it, because every launch clears the index before a fetch step reads it. Its reduced miter was proved equal outside CI (ABC 448 s, 17 minutes in all on tq_regs_ws), but needs more memory and time than a CI job has, and the engine's two waivers are taken by m14 and m46 (whose own proof needs the 17 GB miter of tq_regs), so `dv/mutants/proofs.tsv` lists m22 as a known survivor, which `make mutants` prints and counts apart without failing. |
 | Coder proofs bounded | The unbounded proofs of the coder's slice queues, record buffer slots and arithmetic coder tokens did not close in five to eight minutes, so `make formal` runs them bounded at 40, 72 and 14 cycles, too short to reach a full queue or more than one record. |
 | Review findings without a directed test | Rows 35 to 38 of the design review's Table 6 are closed in the interface chapter, Section 10, by stating what the design does. `abort_stray_race` covers row 35 and `port_cycles` row 36. No test aims at rows 37 and 38: a stray of another stream whose own picture is open while a picture is entering, and a stray of a disabled stream while a picture is entering. |
 | Sign-off runs | KLayout's DRC did not finish on any unit, because the deck's latch-up rule ran for over 80 minutes on tq_ipred. LVS cannot run for ASAP7 with the installed tools, because neither the stock flow nor the kit has an LVS deck for KLayout, Magic or Netgen. The deck cannot see inside the RAM macros or the unit pins on datatype 251, and on test shapes it missed 10 nm gaps between 18 nm wires on M1 to M3. Gate-level runs are zero-delay. The coder has not been laid out. |
 | CI time | `.ci/run` on a clean clone with an empty HOME took 24 minutes on an otherwise idle machine of eight cores, within the half hour aimed at, but 59 minutes on the same machine while layout runs loaded it. The engine's tests, the Verilator builds of both testbenches, the coder's proofs, the mutant runs and the Verilator run of `wide_256` for coverage take most of it. |
 | Port reference register | The port delays count from the first register that the timer lists. The units have no clock gate, so every register sits at a leaf of one balanced tree, but a register behind a gate would make every port of its unit late by the gate's delay. |
 | Test weaknesses | The fetch cancel is reached only by `tb_regs`. `tb_pre` no longer checks the descriptor fields, which tq_regs now takes from the source buffer. The saturation of the stage-2 cycle counter is checked by an assertion but never reached. The rules for two aborts accepted back to back (one ABORT write and one internal abort, of two pictures, never a third) are checked in simulation only. No top-level run codes a picture 256 MBs wide and more than two rows high (the coder's record input bench runs one of 256 x 144), `wide_256` does not force the 8x16 shape at (255,1), where the directional rule takes D in place of C, and `tb_nbr` never forwards a top-right neighbor. The coder's synthetic records are decoded by ffmpeg without a pixel comparison, an APB abort is never issued in the same cycle as a record beat, the bytes of a cut NAL unit after its start code are not checked, the joined tests run clean traffic only (no reset, abort or error) and at most three of the eight streams, and no clip reaches the bin-count limit, which only synthetic records test. The scoreboard takes an ABORT write at its completing edge, a cycle ahead of the engine, and closes a picture on its last beat rather than a cycle later, so an abort in the exact cycle a picture closes could be misjudged; no run has hit this. No test reaches the saturation of the inter rate sum at 65,535, so the single clamp of tq_inter_fin rests on its width argument and two assertions. The copy of the I16 AC neighbor counts in tq_cost_i16 is taken a cycle after the pass-2 start on the rule that a slot's counts do not change in between, which no bound checker asserts. `tb_ipred` issues the I16 and chroma blocks of a mode in the order that the predictor relies on (asserted by `tq_ipred_chk` in every run), so it no longer sends them in random order. The interface does not give the edge at which each input's TREADY first rises after reset, so `port_cycles` prints that wait without judging it. |
-| Waived deliberate test bugs | m14 (the marker count at which descriptors are held, which the specification does not fix) and m46 (a reset value that every launch overwrites before it is read, which the equivalence checker cannot prove because it compares next-state logic under reset). |
+| Waived deliberate test bugs | m14 (the marker count at which descriptors are held, which the interface does not fix; behind held outputs the mutant takes a descriptor one marker earlier) and m46 (a reset value that every launch overwrites before it is read, whose proof needs the miter of tq_regs, too large for CI). |
 | Area | The pool holds about 77,000 flops and the working set about 21,000, as the microarchitecture specifies. |
