@@ -21,8 +21,8 @@ Eight streams share the engine at picture granularity. A picture of one
 stream must enter completely, in raster order, before a picture of any stream
 starts. Every MB carries a 4-bit picture tag, assigned upstream per stream,
 that names its picture on both inputs and both outputs. After a stream's
-first picture since reset, each of its pictures takes a tag one to eight
-ahead of the latest tag that the stream started (modulo 16).
+first picture since reset, each of its pictures takes the tag one ahead of
+the latest tag that the stream started (modulo 16).
 
 2 Ports
 =======

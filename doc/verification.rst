@@ -29,7 +29,10 @@ neighbouring blocks:
 The scoreboard mirrors the commit, enable and generation rules from the
 events it sees at the ports, calls the model in MB arrival order with the
 bank and generation the engine must use, and compares both outputs bit for
-bit. A cycle watchdog fails a test that stops making progress. Clips come
+bit. It also fails a test whose stimulus starts a picture with a tag other
+than one ahead of its stream's latest (Interface, Section 1), so no test
+relies on a tag skip. A cycle watchdog fails a test that stops making
+progress. Clips come
 from ffmpeg (testsrc2, mandelbrot and noise at 64x48, 96x32 and 80x64) at
 run time.
 

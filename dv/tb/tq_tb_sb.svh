@@ -718,6 +718,11 @@ class tq_scoreboard;
 
     // picture start
     if (mbx == 0 && mby == 0) begin
+      // stimulus rule of the interface (Section 1): after a stream's first
+      // picture since reset, each picture takes the tag one ahead
+      tq_tb_report::check(!m.pic_started || tag == (m.tag + 1) % 16, $sformatf(
+                          "stimulus: stream %0d picture tag %0d started after tag %0d, not one ahead",
+                          stream, tag, m.tag));
       if (m.pending) begin
         int old_active = m.active_bank;
         m.active_bank = m.shadow_bank;
