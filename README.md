@@ -269,7 +269,7 @@ cabac-synth`).
 | Coder proofs bounded | The unbounded proofs of the coder's slice queues, record buffer slots and arithmetic coder tokens did not close in five to eight minutes, so `make formal` runs them bounded at 40, 72 and 14 cycles, too short to reach a full queue or more than one record. |
 | Review findings without a directed test | Rows 35 to 38 of the design review's Table 6 are closed in the interface chapter, Section 10, by stating what the design does. `abort_stray_race` covers row 35 and `port_cycles` row 36. No test aims at rows 37 and 38: a stray of another stream whose own picture is open while a picture is entering, and a stray of a disabled stream while a picture is entering. |
 | Sign-off runs | KLayout's DRC did not finish on any unit, because the deck's latch-up rule ran for over 80 minutes on tq_ipred. LVS cannot run for ASAP7 with the installed tools, because neither the stock flow nor the kit has an LVS deck for KLayout, Magic or Netgen. The deck cannot see inside the RAM macros or the unit pins on datatype 251, and on test shapes it missed 10 nm gaps between 18 nm wires on M1 to M3. Gate-level runs are zero-delay. The coder has not been laid out. |
-| CI time | `.ci/run` on a clean clone with an empty HOME took 44 minutes with the whole mutant table (engine and coder, 68 rows, about 10 minutes of it) on an otherwise idle machine of eight cores, and 50 minutes while other proof runs loaded it, over the half hour aimed at. The last run before the coder's rows joined took 24 minutes on the same machine when idle. The engine's tests, the Verilator builds of both testbenches, the coder's bounded proofs, the mutant runs and the Verilator run of `wide_256` for coverage take most of it. |
+| CI time | `.ci/run` on a clean clone with an empty HOME, with the whole mutant table (engine and coder, 68 rows), took 25 minutes in its last run on an otherwise idle machine of eight cores, but 44 minutes in an earlier idle run of the same table and 50 minutes while other proof runs loaded the machine, over the half hour aimed at; the half hour is not held with margin. The engine's tests, the Verilator builds of both testbenches, the coder's bounded proofs, the mutant runs and the Verilator run of `wide_256` for coverage take most of it. |
 | Port reference register | The port delays count from the first register that the timer lists. The units have no clock gate, so every register sits at a leaf of one balanced tree, but a register behind a gate would make every port of its unit late by the gate's delay. |
 | Test weaknesses | The fetch cancel is reached only by `tb_regs`. `tb_pre` no longer checks the descriptor fields, which tq_regs now takes from the source buffer. The saturation of the stage-2 cycle counter is checked by an assertion but never reached. The rules for two aborts accepted back to back (one ABORT write and one internal abort, of two pictures, never a third) are checked in simulation only. No top-level run codes a picture 256 MBs wide and more than two rows high (the coder's record input bench runs one of 256 x 144), `wide_256` does not force the 8x16 shape at (255,1), where the directional rule takes D in place of C, and `tb_nbr` never forwards a top-right neighbor. The coder's synthetic records are decoded by ffmpeg without a pixel comparison, an APB abort is never issued in the same cycle as a record beat, the bytes of a cut NAL unit after its start code are not checked, the joined tests run clean traffic only (no reset, abort or error) and at most three of the eight streams, and no clip reaches the bin-count limit, which only synthetic records test. The scoreboard takes an ABORT write at its completing edge, a cycle ahead of the engine, and closes a picture on its last beat rather than a cycle later, so an abort in the exact cycle a picture closes could be misjudged; no run has hit this. No test reaches the saturation of the inter rate sum at 65,535, so the single clamp of tq_inter_fin rests on its width argument and two assertions. The copy of the I16 AC neighbor counts in tq_cost_i16 is taken a cycle after the pass-2 start on the rule that a slot's counts do not change in between, which no bound checker asserts. `tb_ipred` issues the I16 and chroma blocks of a mode in the order that the predictor relies on (asserted by `tq_ipred_chk` in every run), so it no longer sends them in random order. The interface does not give the edge at which each input's TREADY first rises after reset, so `port_cycles` prints that wait without judging it. |
 | Waived deliberate test bugs | m14 (the marker count at which descriptors are held, which the interface does not fix; behind held outputs the mutant takes a descriptor one marker earlier) and m46 (a reset value that every launch overwrites before it is read, whose proof needs the miter of tq_regs, too large for CI). |
